@@ -1,0 +1,36 @@
+// P1 line-lock and write-back buffer lookup, answered in the same cycle
+interface bd_lookup_if;
+  import bd_pkg::*;
+  logic valid;
+  line_addr_t addr;
+  logic trk_hit;
+  trk_idx_t trk_owner;
+  logic trk_remote;
+  logic trk_mergeable;
+  logic fwd_hit;
+  fwd_idx_t fwd_owner;
+  logic wbb_hit;
+  wbb_idx_t wbb_idx;
+  modport bank(
+      output valid,
+      output addr,
+      input trk_hit,
+      input trk_owner,
+      input trk_remote,
+      input trk_mergeable,
+      input fwd_hit,
+      input fwd_owner,
+      input wbb_hit,
+      input wbb_idx
+  );
+  modport trk(
+      input valid,
+      input addr,
+      output trk_hit,
+      output trk_owner,
+      output trk_remote,
+      output trk_mergeable
+  );
+  modport fwd(input valid, input addr, output fwd_hit, output fwd_owner);
+  modport wbb(input valid, input addr, output wbb_hit, output wbb_idx);
+endinterface

@@ -1,0 +1,770 @@
+module tb;
+  import bd_pkg::*;
+
+  localparam int CYCLES = 12000;
+
+  // beat faults a core model can send
+  typedef enum int {
+    BEAT_OK,
+    BEAT1_ALONE,
+    BEAT0_CUT
+  } beat_fault_e;
+
+  typedef struct {
+    core_srsp_op_e op;
+    txn_id_t id;
+    snp_tag_t tag;
+    line_addr_t addr;
+    line_t data;
+    logic [1:0] poison;
+    beat_fault_e fault;
+  } srsp_msg_t;
+
+  typedef struct {
+    syndrome_e syndrome;
+    int core;
+    line_addr_t addr;
+  } err_exp_t;
+
+  typedef struct {
+    int due;
+    int bank;
+    bank_evt_t evt;
+  } evt_sched_t;
+
+  logic clk = 1'b0;
+  logic rst_n;
+
+  always #5 clk = ~clk;
+
+  bd_init_if init ();
+  bd_req_if req_out[NUM_BANKS] ();
+  bd_pass_if wb_out[NUM_BANKS] ();
+  bd_trk_alloc_if trk_alloc ();
+  bd_srsp_if srsp_trk[NUM_CORES] ();
+  bd_srsp_if srsp_fwd[NUM_CORES] ();
+  bd_evt_if evt[NUM_BANKS] ();
+  bd_err_if err ();
+
+  logic [NUM_CORES-1:0] core_req_valid;
+  logic [NUM_CORES-1:0] core_req_ready;
+  logic [NUM_CORES-1:0][1:0] core_req_op;
+  logic [NUM_CORES-1:0][TXN_ID_W-1:0] core_req_id;
+  logic [NUM_CORES-1:0][PA_W-1:0] core_req_addr;
+  logic [NUM_CORES-1:0] core_srsp_valid;
+  logic [NUM_CORES-1:0] core_srsp_ready;
+  logic [NUM_CORES-1:0][1:0] core_srsp_op;
+  logic [NUM_CORES-1:0][TXN_ID_W-1:0] core_srsp_id;
+  logic [NUM_CORES-1:0][SNP_TAG_W-1:0] core_srsp_tag;
+  logic [NUM_CORES-1:0][PA_W-1:0] core_srsp_addr;
+  logic [NUM_CORES-1:0] core_srsp_beat;
+  logic [NUM_CORES-1:0][BEAT_W-1:0] core_srsp_data;
+  logic [NUM_CORES-1:0] core_srsp_poison;
+
+  logic ports_open;
+  logic fabric_open;
+
+  assign init.sweep_valid = 1'b0;
+  assign init.sweep_set   = '0;
+  assign init.ports_open  = ports_open;
+  assign init.fabric_open = fabric_open;
+
+  bd_core_ingress dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .init(init),
+      .core_req_valid(core_req_valid),
+      .core_req_ready(core_req_ready),
+      .core_req_op(core_req_op),
+      .core_req_id(core_req_id),
+      .core_req_addr(core_req_addr),
+      .core_srsp_valid(core_srsp_valid),
+      .core_srsp_ready(core_srsp_ready),
+      .core_srsp_op(core_srsp_op),
+      .core_srsp_id(core_srsp_id),
+      .core_srsp_tag(core_srsp_tag),
+      .core_srsp_addr(core_srsp_addr),
+      .core_srsp_beat(core_srsp_beat),
+      .core_srsp_data(core_srsp_data),
+      .core_srsp_poison(core_srsp_poison),
+      .req_out(req_out),
+      .wb_out(wb_out),
+      .trk_alloc(trk_alloc),
+      .srsp_trk(srsp_trk),
+      .srsp_fwd(srsp_fwd),
+      .evt(evt),
+      .err(err)
+  );
+
+  // flat views of the neighbour side
+  logic [NUM_BANKS-1:0] bank_valid;
+  logic [NUM_BANKS-1:0] bank_ready;
+  core_req_t bank_req[NUM_BANKS];
+  logic [NUM_BANKS-1:0] wb_valid;
+  logic [NUM_BANKS-1:0] wb_ready;
+  pass_t wb_pass[NUM_BANKS];
+  logic [NUM_BANKS-1:0] evt_valid;
+  bank_evt_t evt_data[NUM_BANKS];
+  logic [NUM_CORES-1:0] trk_valid;
+  logic [NUM_CORES-1:0] trk_ready;
+  srsp_line_t trk_line[NUM_CORES];
+  logic [NUM_CORES-1:0] fwd_valid;
+  logic [NUM_CORES-1:0] fwd_ready;
+  srsp_line_t fwd_line[NUM_CORES];
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+    assign bank_valid[b] = req_out[b].valid;
+    assign bank_req[b] = req_out[b].req;
+    assign req_out[b].ready = bank_ready[b];
+    assign wb_valid[b] = wb_out[b].valid;
+    assign wb_pass[b] = wb_out[b].pass;
+    assign wb_out[b].ready = wb_ready[b];
+    assign evt[b].valid = evt_valid[b];
+    assign evt[b].evt = evt_data[b];
+  end
+
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
+    assign trk_valid[c] = srsp_trk[c].valid;
+    assign trk_line[c] = srsp_trk[c].srsp;
+    assign srsp_trk[c].ready = trk_ready[c];
+    assign fwd_valid[c] = srsp_fwd[c].valid;
+    assign fwd_line[c] = srsp_fwd[c].srsp;
+    assign srsp_fwd[c].ready = fwd_ready[c];
+  end
+
+  logic [NUM_TRK-1:0] model_busy;
+  logic [NUM_TRK-1:0] model_await;
+  assign trk_alloc.busy = model_busy;
+  assign trk_alloc.await_ack = model_await;
+
+  // reference state
+  int now;
+  trk_idx_t claimed_list[$];
+  trk_idx_t acked_list[$];
+  logic [NUM_CORES-1:0] req_took;
+  core_req_t alloc_q[NUM_CORES][$];
+  core_req_t bank_q[NUM_CORES][NUM_BANKS][$];
+  logic [NUM_TRK-1:0] model_pinned;
+  int grant_due[NUM_TRK];
+  logic [NUM_CORES-1:0][(1<<TXN_ID_W)-1:0] core_id_out;
+  srsp_msg_t send_q[NUM_CORES][$];
+  int send_beat[NUM_CORES];
+  srsp_msg_t expect_out[NUM_CORES][$];
+  logic [NUM_CORES-1:0] wb_pending;
+  line_addr_t wb_pending_addr[NUM_CORES];
+  evt_sched_t evt_q[$];
+  err_exp_t err_expect[$];
+  int srsp_err_expect[NUM_CORES];
+  int srsp_err_seen[NUM_CORES];
+  int req_seen_bank[NUM_CORES];
+  int bypass_hits;
+  int held_reqs;
+  int waited_behind_wb;
+  int wb_done_count;
+  int decoys;
+  int delivered_srsp;
+  int delivered_req;
+  int errors_logged;
+  int mode;
+  logic traffic_on;
+  logic req_traffic_on;
+
+  function automatic line_addr_t addr_in_bank(input int bank);
+    line_addr_t a;
+    a = 40'({$urandom(), $urandom()});
+    a[1:0] = 2'(bank) ^ a[11:10] ^ a[13:12] ^ a[15:14];
+    return a;
+  endfunction
+
+  function automatic line_t random_line();
+    line_t l;
+    for (int i = 0; i < LINE_W / 32; i++) l[i*32+:32] = $urandom();
+    return l;
+  endfunction
+
+  function automatic int first_idle_id(input int c);
+    int start;
+    start = $urandom_range(0, 7);
+    for (int k = 0; k < 8; k++) if (!core_id_out[c][(start+k)%8]) return (start + k) % 8;
+    return -1;
+  endfunction
+
+  function automatic srsp_msg_t random_srsp(input int c);
+    srsp_msg_t m;
+    int r;
+    r = $urandom_range(0, 2);
+    m.op = (r == 0) ? SRSP_WBDATA : (r == 1) ? SRSP_SNPACK : SRSP_SNPACKDATA;
+    m.id = txn_id_t'($urandom());
+    m.tag = snp_tag_t'($urandom());
+    m.addr = (mode == 1) ? addr_in_bank(0) : 40'({$urandom(), $urandom()});
+    m.data = random_line();
+    m.poison = ($urandom_range(0, 5) == 0) ? 2'($urandom()) : 2'b00;
+    m.fault = BEAT_OK;
+    return m;
+  endfunction
+
+  // one line through a bank: the pass must carry the assembled line
+  task automatic check_srsp_out(input int c, input string where, input core_srsp_op_e op,
+                                input snp_tag_t tag, input txn_id_t id, input line_addr_t addr,
+                                input line_t data, input logic [1:0] poison, input logic is_wb);
+    srsp_msg_t exp;
+    if (expect_out[c].size() == 0) $fatal(1, "%s core %0d: output nobody sent", where, c);
+    if (wb_pending[c])
+      $fatal(1, "%s core %0d went before EVT_WB_DONE of %h", where, c, wb_pending_addr[c]);
+    exp = expect_out[c].pop_front();
+    if (op !== exp.op || addr !== exp.addr)
+      $fatal(
+          1,
+          "%s core %0d: op %s addr %h, expected %s %h",
+          where,
+          c,
+          op.name(),
+          addr,
+          exp.op.name(),
+          exp.addr
+      );
+    if (is_wb) begin
+      if (data !== exp.data || poison[0] !== |exp.poison)
+        $fatal(1, "%s core %0d: write-back line or poison differs", where, c);
+    end else begin
+      if (exp.op != SRSP_GRANTACK && tag !== exp.tag)
+        $fatal(1, "%s core %0d tag differs", where, c);
+      if (exp.op == SRSP_GRANTACK && id !== exp.id) $fatal(1, "%s core %0d id differs", where, c);
+      if (exp.op == SRSP_SNPACKDATA && (data !== exp.data || poison !== exp.poison))
+        $fatal(1, "%s core %0d: snoop data differs", where, c);
+    end
+    delivered_srsp++;
+  endtask
+
+  task automatic sample ();
+    // requests into port registers
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (!ports_open && core_req_ready[c]) $fatal(1, "core %0d REQ ready before ports open", c);
+      if (!fabric_open && core_srsp_ready[c])
+        $fatal(1, "core %0d SRSP ready before fabric open", c);
+      req_took[c] = core_req_valid[c] && core_req_ready[c];
+      if (req_took[c]) begin
+        core_req_t r;
+        r.core = core_t'(c);
+        r.id   = core_req_id[c];
+        r.op   = core_req_op_e'(core_req_op[c]);
+        r.addr = core_req_addr[c][PA_W-1:6];
+        if (r.op == REQ_RSVD) begin
+          err_expect.push_back('{SYN_REQ_OPCODE, c, r.addr});
+        end else if (model_pinned[{r.core, r.id}]) begin
+          err_expect.push_back('{SYN_REQ_ID_BUSY, c, r.addr});
+        end else begin
+          if (model_busy[{r.core, r.id}]) held_reqs++;
+          alloc_q[c].push_back(r);
+          bank_q[c][addr_bank(r.addr)].push_back(r);
+        end
+      end
+    end
+
+    // tracker entries claimed
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (trk_alloc.valid[c]) begin
+        core_req_t exp;
+        trk_idx_t  t;
+        if (alloc_q[c].size() == 0) $fatal(1, "core %0d: tracker claim with no request", c);
+        exp = alloc_q[c].pop_front();
+        if (trk_alloc.req[c] !== exp)
+          $fatal(1, "core %0d claim %p, expected %p", c, trk_alloc.req[c], exp);
+        t = {exp.core, exp.id};
+        if (model_busy[t]) $fatal(1, "core %0d claimed busy entry %0d", c, t);
+        claimed_list.push_back(t);
+      end
+    end
+
+    // bank request ports
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (bank_valid[b] && bank_ready[b]) begin
+        core_req_t got;
+        core_req_t exp;
+        int c;
+        got = bank_req[b];
+        c   = int'(got.core);
+        if (bank_q[c][b].size() == 0) $fatal(1, "bank %0d: request of core %0d not sent", b, c);
+        exp = bank_q[c][b].pop_front();
+        if (got !== exp) $fatal(1, "bank %0d: got %p, expected %p", b, got, exp);
+        for (int i = 0; i < alloc_q[c].size(); i++)
+        if (alloc_q[c][i] == exp)
+          $fatal(
+              1,
+              "bank got a request before its claim: %p (claims %0d, now %0d)",
+              exp,
+              alloc_q[c].size(),
+              now
+          );
+        req_seen_bank[c]++;
+        delivered_req++;
+        if (!model_pinned[{got.core, got.id}])
+          grant_due[{got.core, got.id}] = now + $urandom_range(2, 20);
+      end
+    end
+
+    // write-back passes
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (wb_valid[b] && wb_ready[b]) begin
+        int c;
+        c = $clog2(wb_pass[b].cores);
+        if (wb_pass[b].kind != PASS_WB || wb_pass[b].cores != core_vec_t'(1 << c) ||
+            !wb_pass[b].has_data || !wb_pass[b].dirty)
+          $fatal(1, "bank %0d: malformed write-back pass", b);
+        if (addr_bank(wb_pass[b].addr) != bank_t'(b)) $fatal(1, "write-back in the wrong bank");
+        check_srsp_out(c, "wb", SRSP_WBDATA, '0, '0, wb_pass[b].addr, wb_pass[b].data, {
+                       1'b0, wb_pass[b].poison}, 1'b1);
+        wb_pending[c] = 1'b1;
+        wb_pending_addr[c] = wb_pass[b].addr;
+        begin
+          evt_sched_t e;
+          e.due = now + ((mode == 2) ? $urandom_range(30, 60) : $urandom_range(3, 12));
+          e.bank = b;
+          e.evt = '0;
+          e.evt.kind = EVT_WB_DONE;
+          e.evt.addr = wb_pass[b].addr;
+          e.evt.cores = wb_pass[b].cores;
+          evt_q.push_back(e);
+        end
+      end
+    end
+
+    // snoop responses and grant acknowledgements
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (trk_valid[c] && trk_ready[c]) begin
+        srsp_line_t l;
+        l = trk_line[c];
+        if (l.core != core_t'(c)) $fatal(1, "srsp_trk core field");
+        if (l.op != SRSP_GRANTACK && l.tag[SNP_TAG_FWD_BIT]) $fatal(1, "forward tag on srsp_trk");
+        check_srsp_out(c, "trk", l.op, l.tag, l.id, l.addr, l.data, l.poison, 1'b0);
+        if (l.op == SRSP_GRANTACK) begin
+          trk_idx_t t;
+          t = {core_t'(c), l.id};
+          if (!model_await[t]) $fatal(1, "GrantAck for entry %0d that is not granted", t);
+          acked_list.push_back(t);
+        end
+      end
+      if (fwd_valid[c] && fwd_ready[c]) begin
+        srsp_line_t l;
+        l = fwd_line[c];
+        if (l.core != core_t'(c) || !l.tag[SNP_TAG_FWD_BIT] || l.op == SRSP_GRANTACK)
+          $fatal(1, "bad message on srsp_fwd");
+        check_srsp_out(c, "fwd", l.op, l.tag, l.id, l.addr, l.data, l.poison, 1'b0);
+      end
+    end
+
+    // error log
+    if (err.valid) begin
+      errors_logged++;
+      if (err.rec.source != ERR_SRC_CORE) $fatal(1, "error source %0d", err.rec.source);
+      if (err.rec.syndrome == SYN_SRSP_BEAT) begin
+        srsp_err_seen[err.rec.core]++;
+      end else begin
+        int hit;
+        hit = -1;
+        foreach (err_expect[i]) begin
+          if (hit < 0 && err_expect[i].syndrome == err.rec.syndrome &&
+              err_expect[i].core == int'(err.rec.core) && err_expect[i].addr == err.rec.addr)
+            hit = i;
+        end
+        if (hit < 0) $fatal(1, "unexpected error record %p", err.rec);
+        err_expect.delete(hit);
+      end
+    end
+
+    // snoop response channel
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (core_srsp_valid[c] && core_srsp_ready[c]) begin
+        srsp_msg_t m;
+        logic two;
+        m   = send_q[c][0];
+        two = m.op inside {SRSP_WBDATA, SRSP_SNPACKDATA};
+        if (m.fault == BEAT1_ALONE) begin
+          srsp_err_expect[c]++;
+          void'(send_q[c].pop_front());
+        end else if (m.fault == BEAT0_CUT) begin
+          srsp_err_expect[c]++;
+          void'(send_q[c].pop_front());
+        end else if (!two || send_beat[c] == 1) begin
+          if (wb_pending[c]) waited_behind_wb++;
+          if (m.op == SRSP_GRANTACK) core_id_out[c][m.id] = 1'b0;
+          expect_out[c].push_back(m);
+          void'(send_q[c].pop_front());
+          send_beat[c] = 0;
+        end else begin
+          send_beat[c] = 1;
+        end
+      end
+    end
+  endtask
+
+  task automatic drive();
+    // tracker model: the entry state changes are seen from the cycle after
+    foreach (claimed_list[i]) model_busy[claimed_list[i]] = 1'b1;
+    foreach (acked_list[i]) begin
+      model_busy[acked_list[i]]  = 1'b0;
+      model_await[acked_list[i]] = 1'b0;
+    end
+    claimed_list.delete();
+    acked_list.delete();
+
+    // tracker model: grant some time after the bank took the request
+    for (int t = 0; t < NUM_TRK; t++) begin
+      if (grant_due[t] >= 0 && now >= grant_due[t]) begin
+        srsp_msg_t ack;
+        grant_due[t] = -1;
+        model_await[t] = 1'b1;
+        ack.op = SRSP_GRANTACK;
+        ack.id = txn_id_t'(t % 8);
+        ack.tag = snp_tag_t'($urandom());
+        ack.addr = 40'({$urandom(), $urandom()});
+        ack.data = '0;
+        ack.poison = '0;
+        ack.fault = BEAT_OK;
+        send_q[t/8].push_back(ack);
+      end
+    end
+
+    // events: due write-back completions, and decoys that must not release anything
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      evt_valid[b] = 1'b0;
+      evt_data[b]  = '0;
+    end
+    for (int i = 0; i < evt_q.size(); i++) begin
+      if (evt_q[i].due <= now && !evt_valid[evt_q[i].bank]) begin
+        int c;
+        evt_valid[evt_q[i].bank] = 1'b1;
+        evt_data[evt_q[i].bank] = evt_q[i].evt;
+        c = $clog2(evt_q[i].evt.cores);
+        wb_pending[c] = 1'b0;
+        wb_done_count++;
+        evt_q.delete(i);
+        i--;
+      end
+    end
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (!evt_valid[b] && $urandom_range(0, 3) == 0) begin
+        int c;
+        int kind;
+        c = $urandom_range(0, NUM_CORES - 1);
+        kind = $urandom_range(0, 2);
+        evt_valid[b] = 1'b1;
+        evt_data[b].kind = (kind == 2) ? EVT_GRANT : EVT_WB_DONE;
+        evt_data[b].addr = wb_pending[c] && kind != 1 ? wb_pending_addr[c] : 40'({$urandom(), $urandom()});
+        evt_data[b].cores = core_vec_t'(1 << c);
+        // the right line with another core's bit
+        if (kind == 0) evt_data[b].cores = core_vec_t'(1 << ((c + 1) % NUM_CORES));
+        decoys++;
+      end
+    end
+
+    // cores: requests
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (req_took[c]) core_req_valid[c] = 1'b0;
+      if (!core_req_valid[c] && req_traffic_on && $urandom_range(0, 2) != 0) begin
+        int id;
+        int bank;
+        id   = first_idle_id(c);
+        bank = (mode == 1) ? 0 : $urandom_range(0, NUM_BANKS - 1);
+        if (id >= 0) begin
+          core_req_valid[c] = 1'b1;
+          core_req_id[c] = TXN_ID_W'(id);
+          core_req_addr[c] = {addr_in_bank(bank), 6'($urandom())};
+          if ($urandom_range(0, 40) == 0) begin
+            core_req_op[c] = 2'd3;
+          end else begin
+            core_req_op[c] = 2'($urandom_range(0, 2));
+            core_id_out[c][id] = 1'b1;
+          end
+        end
+      end
+    end
+
+    // cores: snoop responses, write-backs and acknowledgements
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (traffic_on && send_q[c].size() < 3 && $urandom_range(0, 5) == 0) begin
+        srsp_msg_t m;
+        m = random_srsp(c);
+        if ($urandom_range(0, 30) == 0) begin
+          m.fault = ($urandom_range(0, 1) == 0) ? BEAT1_ALONE : BEAT0_CUT;
+          m.op = ($urandom_range(0, 1) == 0) ? SRSP_WBDATA : SRSP_SNPACKDATA;
+          send_q[c].push_back(m);
+          // a cut message needs a following beat 0 to show up
+          send_q[c].push_back(random_srsp(c));
+        end else begin
+          send_q[c].push_back(m);
+        end
+      end
+      if (send_q[c].size() != 0 && (core_srsp_valid[c] || $urandom_range(0, 3) != 0)) begin
+        srsp_msg_t m;
+        int b;
+        m = send_q[c][0];
+        b = (m.fault == BEAT1_ALONE) ? 1 : send_beat[c];
+        core_srsp_valid[c] = 1'b1;
+        core_srsp_op[c] = 2'(m.op);
+        core_srsp_id[c] = m.id;
+        core_srsp_tag[c] = m.tag;
+        core_srsp_addr[c] = {m.addr, 6'd0};
+        core_srsp_beat[c] = 1'(b);
+        core_srsp_data[c] = m.data[b*BEAT_W+:BEAT_W];
+        core_srsp_poison[c] = m.poison[b];
+      end else begin
+        core_srsp_valid[c] = 1'b0;
+      end
+    end
+
+    // neighbours' ready
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      case (mode)
+        0, 1: bank_ready[b] = 1'b1;
+        2: bank_ready[b] = 1'($urandom_range(0, 1));
+        default: bank_ready[b] = ($urandom_range(0, 9) == 0);
+      endcase
+      wb_ready[b] = (mode == 3) ? ($urandom_range(0, 3) == 0) : 1'b1;
+    end
+    for (int c = 0; c < NUM_CORES; c++) begin
+      trk_ready[c] = (mode == 3) ? 1'($urandom_range(0, 1)) : 1'b1;
+      fwd_ready[c] = (mode >= 2) ? ($urandom_range(0, 3) == 0) : 1'b1;
+    end
+  endtask
+
+  task automatic cycle();
+    @(negedge clk);
+    sample ();
+    @(posedge clk);
+    #1;
+    now++;
+    drive();
+  endtask
+
+  task automatic clear_model();
+    core_req_valid = '0;
+    req_took = '0;
+    core_srsp_valid = '0;
+    model_busy = '0;
+    model_await = '0;
+    model_pinned = '0;
+    claimed_list.delete();
+    acked_list.delete();
+    core_id_out = '0;
+    wb_pending  = '0;
+    evt_q.delete();
+    err_expect.delete();
+    for (int t = 0; t < NUM_TRK; t++) grant_due[t] = -1;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      alloc_q[c].delete();
+      send_q[c].delete();
+      expect_out[c].delete();
+      send_beat[c] = 0;
+      srsp_err_expect[c] = 0;
+      srsp_err_seen[c] = 0;
+      for (int b = 0; b < NUM_BANKS; b++) bank_q[c][b].delete();
+    end
+    evt_valid = '0;
+  endtask
+
+  task automatic do_reset();
+    rst_n = 1'b0;
+    ports_open = 1'b0;
+    fabric_open = 1'b0;
+    clear_model();
+    repeat (3) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    // the fabric side opens before the request ports
+    repeat (5) cycle();
+    fabric_open = 1'b1;
+    repeat (5) cycle();
+    ports_open = 1'b1;
+  endtask
+
+  // an idle bank sees a request the cycle after its handshake
+  task automatic bypass_check();
+    int t0;
+    core_req_valid[4] = 1'b1;
+    core_req_op[4] = 2'(REQ_RDS);
+    core_req_id[4] = 3'd2;
+    core_req_addr[4] = {addr_in_bank(1), 6'd0};
+    core_id_out[4][2] = 1'b1;
+    @(negedge clk);
+    if (!core_req_ready[4]) $fatal(1, "idle port not ready");
+    sample ();
+    @(posedge clk);
+    #1;
+    now++;
+    core_req_valid[4] = 1'b0;
+    @(negedge clk);
+    if (!bank_valid[1] || bank_req[1].core != 3'd4 || !trk_alloc.valid[4])
+      $fatal(1, "request did not reach the idle bank the next cycle");
+    bypass_hits++;
+    sample ();
+    @(posedge clk);
+    #1;
+    now++;
+    drive();
+  endtask
+
+  // a reused ID: held while its entry awaits GrantAck, refused while it is busy otherwise
+  task automatic id_checks();
+    trk_idx_t t;
+    t = {3'd6, 3'd5};
+    // busy and not waiting for an acknowledgement
+    model_busy[t] = 1'b1;
+    model_pinned[t] = 1'b1;
+    core_req_valid[6] = 1'b1;
+    core_req_op[6] = 2'(REQ_RDX);
+    core_req_id[6] = 3'd5;
+    core_req_addr[6] = {addr_in_bank(2), 6'd0};
+    repeat (12) begin
+      cycle();
+      core_req_valid[6] = 1'b0;
+    end
+    if (err_expect.size() != 0) $fatal(1, "ID-busy request not logged");
+    model_busy[t] = 1'b0;
+    model_pinned[t] = 1'b0;
+
+    // granted: the same ID waits at the port until GrantAck
+    model_busy[t] = 1'b1;
+    model_await[t] = 1'b1;
+    core_req_valid[6] = 1'b1;
+    core_req_op[6] = 2'(REQ_RDS);
+    core_req_id[6] = 3'd5;
+    core_req_addr[6] = {addr_in_bank(3), 6'd0};
+    core_id_out[6][5] = 1'b1;
+    repeat (15) begin
+      @(negedge clk);
+      if (trk_alloc.valid[6]) $fatal(1, "request taken while its entry awaits GrantAck");
+      sample ();
+      @(posedge clk);
+      #1;
+      now++;
+      drive();
+    end
+    model_busy[t]  = 1'b0;
+    model_await[t] = 1'b0;
+    repeat (4) cycle();
+    if (alloc_q[6].size() != 0) $fatal(1, "held request not taken after the entry freed");
+    held_reqs++;
+  endtask
+
+  // the same ID sent twice back to back: the second is refused as busy
+  task automatic duplicate_check();
+    trk_idx_t t;
+    t = {3'd2, 3'd7};
+    core_req_valid[2] = 1'b1;
+    core_req_op[2] = 2'(REQ_RDX);
+    core_req_id[2] = 3'd7;
+    core_req_addr[2] = {addr_in_bank(0), 6'd0};
+    core_id_out[2][7] = 1'b1;
+    @(negedge clk);
+    if (!core_req_ready[2]) $fatal(1, "idle port not ready");
+    sample ();
+    @(posedge clk);
+    #1;
+    now++;
+    model_pinned[t] = 1'b1;
+    drive();
+    core_req_valid[2] = 1'b1;
+    core_req_addr[2]  = {addr_in_bank(1), 6'd0};
+    repeat (10) cycle();
+    if (err_expect.size() != 0 || alloc_q[2].size() != 0)
+      $fatal(1, "back-to-back duplicate not refused");
+    model_pinned[t] = 1'b0;
+    model_busy[t] = 1'b0;
+    core_id_out[2][7] = 1'b0;
+  endtask
+
+  initial begin
+    now = 0;
+    bypass_hits = 0;
+    held_reqs = 0;
+    waited_behind_wb = 0;
+    wb_done_count = 0;
+    decoys = 0;
+    delivered_srsp = 0;
+    delivered_req = 0;
+    errors_logged = 0;
+    mode = 0;
+    traffic_on = 1'b0;
+    req_traffic_on = 1'b0;
+    bank_ready = '1;
+    wb_ready = '1;
+    trk_ready = '1;
+    fwd_ready = '1;
+    core_req_op = '0;
+    core_req_id = '0;
+    core_req_addr = '0;
+    core_srsp_op = '0;
+    core_srsp_id = '0;
+    core_srsp_tag = '0;
+    core_srsp_addr = '0;
+    core_srsp_beat = '0;
+    core_srsp_data = '0;
+    core_srsp_poison = '0;
+    for (int b = 0; b < NUM_BANKS; b++) evt_data[b] = '0;
+    for (int c = 0; c < NUM_CORES; c++) req_seen_bank[c] = 0;
+    do_reset();
+
+    bypass_check();
+    id_checks();
+    duplicate_check();
+
+    traffic_on = 1'b1;
+    req_traffic_on = 1'b1;
+    for (int i = 0; i < CYCLES; i++) begin
+      mode = (i / 600) % 4;
+      if (i % 600 == 0) for (int c = 0; c < NUM_CORES; c++) req_seen_bank[c] = 0;
+      cycle();
+      // all eight cores on bank 0: round-robin shares it evenly
+      if (mode == 1 && i % 600 == 599) begin
+        int lo;
+        int hi;
+        lo = req_seen_bank[0];
+        hi = req_seen_bank[0];
+        for (int c = 1; c < NUM_CORES; c++) begin
+          if (req_seen_bank[c] < lo) lo = req_seen_bank[c];
+          if (req_seen_bank[c] > hi) hi = req_seen_bank[c];
+        end
+        if (lo * 2 < hi) $fatal(1, "bank 0 shared unevenly: %0d to %0d", lo, hi);
+      end
+      if (i == CYCLES / 2) begin
+        do_reset();
+      end
+    end
+
+    // drain
+    traffic_on = 1'b0;
+    req_traffic_on = 1'b0;
+    mode = 0;
+    repeat (300) cycle();
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (expect_out[c].size() != 0 || send_q[c].size() != 0)
+        $fatal(
+            1,
+            "core %0d: snoop responses stuck (%0d, %0d)",
+            c,
+            expect_out[c].size(),
+            send_q[c].size()
+        );
+      if (alloc_q[c].size() != 0) $fatal(1, "core %0d: requests never claimed", c);
+      for (int b = 0; b < NUM_BANKS; b++)
+      if (bank_q[c][b].size() != 0) $fatal(1, "core %0d bank %0d: requests stuck", c, b);
+      if (srsp_err_seen[c] != srsp_err_expect[c])
+        $fatal(
+            1,
+            "core %0d: %0d beat errors logged, %0d expected",
+            c,
+            srsp_err_seen[c],
+            srsp_err_expect[c]
+        );
+    end
+    if (err_expect.size() != 0) $fatal(1, "%0d request errors never logged", err_expect.size());
+    if (waited_behind_wb == 0 || held_reqs < 2 || decoys == 0)
+      $fatal(1, "corner not reached: behind wb %0d held %0d", waited_behind_wb, held_reqs);
+    $display(
+        "PASS io_core_ingress: %0d requests, %0d snoop responses, %0d errors, %0d held, %0d behind a write-back",
+        delivered_req, delivered_srsp, errors_logged, held_reqs, waited_behind_wb);
+    $finish;
+  end
+
+endmodule

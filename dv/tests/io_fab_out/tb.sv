@@ -1,0 +1,310 @@
+module tb;
+  import bd_pkg::*;
+
+  localparam int NUM_SRC = 6;
+  localparam int NUM_VNET_PORTS = 3;
+  localparam int CYCLES = 6000;
+  localparam cluster_t OWN_CLUSTER = 3'd5;
+
+  typedef struct {
+    fab_hdr_t hdr;
+    line_t data;
+    logic poison;
+  } tx_msg_t;
+
+  logic clk = 1'b0;
+  logic rst_n;
+
+  always #5 clk = ~clk;
+
+  bd_cfg_if cfg ();
+  bd_fab_tx_if src_if[NUM_SRC] ();
+
+  logic [NUM_SRC-1:0] src_valid;
+  logic [NUM_SRC-1:0] src_ready;
+  fab_hdr_t src_hdr[NUM_SRC];
+  line_t src_data[NUM_SRC];
+  logic src_poison[NUM_SRC];
+
+  for (genvar i = 0; i < NUM_SRC; i++) begin : g_src
+    assign src_if[i].valid = src_valid[i];
+    assign src_if[i].hdr = src_hdr[i];
+    assign src_if[i].data = src_data[i];
+    assign src_if[i].poison = src_poison[i];
+    assign src_ready[i] = src_if[i].ready;
+  end
+
+  logic [NUM_VNET_PORTS-1:0] out_valid;
+  logic [NUM_VNET_PORTS-1:0] out_ready;
+  logic [FAB_MSG_W-1:0] req_msg;
+  logic [FAB_MSG_W-1:0] rsp_msg;
+  logic [FAB_DAT_W-1:0] dat_msg;
+
+  bd_fab_out dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .rac_req(src_if[0]),
+      .rac_rsp(src_if[1]),
+      .fwd_rsp(src_if[2]),
+      .ctl_rsp(src_if[3]),
+      .fwd_dat(src_if[4]),
+      .wbb_dat(src_if[5]),
+      .fab_req_out_valid(out_valid[0]),
+      .fab_req_out_ready(out_ready[0]),
+      .fab_req_out_msg(req_msg),
+      .fab_rsp_out_valid(out_valid[1]),
+      .fab_rsp_out_ready(out_ready[1]),
+      .fab_rsp_out_msg(rsp_msg),
+      .fab_dat_out_valid(out_valid[2]),
+      .fab_dat_out_ready(out_ready[2]),
+      .fab_dat_out_msg(dat_msg)
+  );
+
+  assign cfg.cluster_id = OWN_CLUSTER;
+  assign cfg.epoch = 2'd1;
+  assign cfg.backoff_base = 8'd4;
+  assign cfg.esc_threshold = 4'd4;
+  assign cfg.ecc_inject_valid = 1'b0;
+  assign cfg.ecc_inject_bits = 2'd0;
+
+  // reference crc, one bit a step
+  function automatic logic [31:0] ref_crc_bits(input logic bits[], input int n);
+    logic [31:0] crc;
+    crc = 32'hffff_ffff;
+    for (int i = 0; i < n; i++) begin
+      if (crc[31] ^ bits[i]) crc = {crc[30:0], 1'b0} ^ 32'h04c1_1db7;
+      else crc = {crc[30:0], 1'b0};
+    end
+    return crc;
+  endfunction
+
+  function automatic logic [31:0] ref_crc_hdr(input fab_hdr_t hdr);
+    logic bits[];
+    logic [FAB_HDR_W-1:0] flat;
+    flat = hdr;
+    bits = new[FAB_HDR_W];
+    for (int i = 0; i < FAB_HDR_W; i++) bits[i] = flat[FAB_HDR_W-1-i];
+    return ref_crc_bits(bits, FAB_HDR_W);
+  endfunction
+
+  function automatic logic [31:0] ref_crc_dat(input fab_hdr_t hdr, input line_t data,
+                                              input logic poison);
+    logic bits[];
+    logic [FAB_HDR_W-1:0] flat;
+    flat = hdr;
+    bits = new[FAB_HDR_W + LINE_W + 1];
+    for (int i = 0; i < FAB_HDR_W; i++) bits[i] = flat[FAB_HDR_W-1-i];
+    for (int i = 0; i < LINE_W; i++) bits[FAB_HDR_W+i] = data[LINE_W-1-i];
+    bits[FAB_HDR_W+LINE_W] = poison;
+    return ref_crc_bits(bits, FAB_HDR_W + LINE_W + 1);
+  endfunction
+
+  // catalogue check value of CRC-32/MPEG-2 for "123456789"
+  task automatic crc_self_test();
+    logic  bits [];
+    string text;
+    text = "123456789";
+    bits = new[72];
+    for (int c = 0; c < 9; c++) for (int b = 0; b < 8; b++) bits[c*8+b] = text[c][7-b];
+    if (ref_crc_bits(bits, 72) !== 32'h0376_e6e7) $fatal(1, "reference crc self test failed");
+  endtask
+
+  function automatic int src_vnet_port(input int src);
+    case (src)
+      0: return 0;
+      1, 2, 3: return 1;
+      default: return 2;
+    endcase
+  endfunction
+
+  function automatic msg_type_e pick_type(input int src);
+    int r;
+    r = $urandom_range(0, 3);
+    case (src)
+      0: return (r == 0) ? MSG_GETS : (r == 1) ? MSG_GETX : MSG_UPG;
+      1: return MSG_UNBLOCK;
+      2: return (r == 0) ? MSG_FWDACK : (r == 1) ? MSG_SHACK : (r == 2) ? MSG_INVACK : MSG_NACKSD;
+      3: return MSG_CLRESET;
+      4: return (r < 2) ? MSG_DATA : MSG_SHWB;
+      default: return MSG_PUTM;
+    endcase
+  endfunction
+
+  function automatic line_t random_line();
+    line_t line;
+    for (int i = 0; i < LINE_W / 32; i++) line[i*32+:32] = $urandom();
+    return line;
+  endfunction
+
+  tx_msg_t expect_q[NUM_SRC][$];
+  int unsigned seq_count[NUM_SRC];
+  int wait_count[NUM_SRC];
+  int sent[NUM_SRC];
+  int received;
+  int max_wait;
+  int phase;
+  logic generate_on;
+
+  task automatic new_message(input int src);
+    fab_hdr_t hdr;
+    hdr = '0;
+    hdr.msg_type = pick_type(src);
+    hdr.src = node_t'($urandom());
+    hdr.dst = HOME_NODE;
+    hdr.addr = 40'({$urandom(), $urandom()});
+    hdr.tag = req_tag_t'($urandom());
+    hdr.seq = {3'(src), 13'(seq_count[src])};
+    hdr.dst_epoch = epoch_t'($urandom());
+    hdr.grant = grant_e'($urandom());
+    hdr.dirty = 1'($urandom());
+    seq_count[src]++;
+    src_hdr[src] = hdr;
+    src_data[src] = (src >= 4) ? random_line() : '0;
+    src_poison[src] = (src >= 4) ? 1'($urandom_range(0, 7) == 0) : 1'b0;
+    src_valid[src] = 1'b1;
+  endtask
+
+  task automatic check_output(input int port, input fab_hdr_t hdr, input line_t data,
+                              input logic poison, input logic [31:0] crc);
+    int src;
+    tx_msg_t exp;
+    fab_hdr_t exp_hdr;
+    src = int'(hdr.seq[15:13]);
+    if (src >= NUM_SRC || src_vnet_port(src) != port)
+      $fatal(1, "port %0d carried a message of source %0d", port, src);
+    if (expect_q[src].size() == 0)
+      $fatal(1, "port %0d: message from source %0d not sent", port, src);
+    exp = expect_q[src].pop_front();
+    exp_hdr = exp.hdr;
+    exp_hdr.src = {1'b0, OWN_CLUSTER};
+    if (hdr !== exp_hdr)
+      $fatal(1, "port %0d src %0d header %h, expected %h", port, src, hdr, exp_hdr);
+    if (port == 2) begin
+      if (data !== exp.data || poison !== exp.poison)
+        $fatal(1, "dat payload mismatch from source %0d", src);
+      if (crc !== ref_crc_dat(exp_hdr, exp.data, exp.poison))
+        $fatal(1, "dat crc %h, expected %h", crc, ref_crc_dat(exp_hdr, exp.data, exp.poison));
+    end else if (crc !== ref_crc_hdr(exp_hdr)) begin
+      $fatal(1, "port %0d crc %h, expected %h", port, crc, ref_crc_hdr(exp_hdr));
+    end
+    received++;
+  endtask
+
+  // ready patterns: always, random, long stalls
+  function automatic logic pick_ready(input int port);
+    case (phase)
+      0: return 1'b1;
+      1: return 1'($urandom_range(0, 1));
+      2: return ($urandom_range(0, 39) == 0);
+      default: return (port == 1) ? 1'b0 : 1'b1;
+    endcase
+  endfunction
+
+  task automatic cycle();
+    fab_msg_t rmsg;
+    fab_dat_t dmsg;
+    logic [NUM_SRC-1:0] took;
+
+    @(negedge clk);
+    took = src_valid & src_ready;
+
+    // fairness: a waiting source sees at most the other sources of its vnet go first
+    for (int s = 0; s < NUM_SRC; s++) begin
+      if (src_valid[s] && !src_ready[s]) begin
+        for (int o = 0; o < NUM_SRC; o++) begin
+          if (o != s && took[o] && src_vnet_port(o) == src_vnet_port(s)) wait_count[s]++;
+        end
+        if (wait_count[s] > max_wait) max_wait = wait_count[s];
+        if (wait_count[s] > 2) $fatal(1, "source %0d passed over %0d times", s, wait_count[s]);
+      end
+    end
+
+    for (int s = 0; s < NUM_SRC; s++) begin
+      if (took[s]) begin
+        tx_msg_t m;
+        m.hdr = src_hdr[s];
+        m.data = src_data[s];
+        m.poison = src_poison[s];
+        expect_q[s].push_back(m);
+        sent[s]++;
+        wait_count[s] = 0;
+      end
+    end
+
+    if (out_valid[0] && out_ready[0]) begin
+      rmsg = fab_msg_t'(req_msg);
+      check_output(0, rmsg.hdr, '0, 1'b0, rmsg.crc);
+    end
+    if (out_valid[1] && out_ready[1]) begin
+      rmsg = fab_msg_t'(rsp_msg);
+      check_output(1, rmsg.hdr, '0, 1'b0, rmsg.crc);
+    end
+    if (out_valid[2] && out_ready[2]) begin
+      dmsg = fab_dat_t'(dat_msg);
+      check_output(2, dmsg.hdr, dmsg.data, dmsg.poison, dmsg.crc);
+    end
+
+    @(posedge clk);
+    #1;
+    for (int s = 0; s < NUM_SRC; s++) begin
+      if (took[s]) src_valid[s] = 1'b0;
+      if (!src_valid[s] && generate_on && rst_n && $urandom_range(0, 3) != 0) new_message(s);
+    end
+    for (int p = 0; p < NUM_VNET_PORTS; p++) out_ready[p] = pick_ready(p);
+  endtask
+
+  task automatic do_reset(input int cycles);
+    rst_n = 1'b0;
+    src_valid = '0;
+    for (int s = 0; s < NUM_SRC; s++) begin
+      expect_q[s].delete();
+      wait_count[s] = 0;
+    end
+    repeat (cycles) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+  endtask
+
+  initial begin
+    crc_self_test();
+    received = 0;
+    max_wait = 0;
+    generate_on = 1'b1;
+    phase = 0;
+    out_ready = '1;
+    for (int s = 0; s < NUM_SRC; s++) begin
+      seq_count[s] = 0;
+      sent[s] = 0;
+      src_hdr[s] = '0;
+      src_data[s] = '0;
+      src_poison[s] = 1'b0;
+    end
+    do_reset(4);
+
+    // every source at once: first cycle after reset, then each ready pattern
+    for (int s = 0; s < NUM_SRC; s++) new_message(s);
+    for (int i = 0; i < CYCLES; i++) begin
+      phase = (i / 500) % 4;
+      cycle();
+      if (i == CYCLES / 2) begin
+        do_reset(3);
+        for (int s = 0; s < NUM_SRC; s++) new_message(s);
+      end
+    end
+
+    // drain
+    generate_on = 1'b0;
+    phase = 0;
+    for (int i = 0; i < 200; i++) cycle();
+    for (int s = 0; s < NUM_SRC; s++) begin
+      if (src_valid[s] || expect_q[s].size() != 0)
+        $fatal(1, "source %0d: %0d messages never left", s, expect_q[s].size());
+      if (sent[s] < 200) $fatal(1, "source %0d sent only %0d messages", s, sent[s]);
+    end
+    if (max_wait != 2) $fatal(1, "three-way contention never seen (max wait %0d)", max_wait);
+    $display("PASS io_fab_out: %0d messages checked, longest wait %0d", received, max_wait);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,467 @@
+module bd_core_ingress
+  import bd_pkg::*;
+#(
+    parameter int REQ_QUEUE_DEPTH  = 2,
+    parameter int SRSP_QUEUE_DEPTH = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    bd_init_if.user init,
+
+    input logic [NUM_CORES-1:0] core_req_valid,
+    output logic [NUM_CORES-1:0] core_req_ready,
+    input logic [NUM_CORES-1:0][1:0] core_req_op,
+    input logic [NUM_CORES-1:0][TXN_ID_W-1:0] core_req_id,
+    // the byte offset of a request address is ignored
+    // verilator lint_off UNUSEDSIGNAL
+    input logic [NUM_CORES-1:0][PA_W-1:0] core_req_addr,
+    // verilator lint_on UNUSEDSIGNAL
+
+    input logic [NUM_CORES-1:0] core_srsp_valid,
+    output logic [NUM_CORES-1:0] core_srsp_ready,
+    input logic [NUM_CORES-1:0][1:0] core_srsp_op,
+    input logic [NUM_CORES-1:0][TXN_ID_W-1:0] core_srsp_id,
+    input logic [NUM_CORES-1:0][SNP_TAG_W-1:0] core_srsp_tag,
+    // verilator lint_off UNUSEDSIGNAL
+    input logic [NUM_CORES-1:0][PA_W-1:0] core_srsp_addr,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic [NUM_CORES-1:0] core_srsp_beat,
+    input logic [NUM_CORES-1:0][BEAT_W-1:0] core_srsp_data,
+    input logic [NUM_CORES-1:0] core_srsp_poison,
+
+    bd_req_if.src req_out[NUM_BANKS],
+    bd_pass_if.src wb_out[NUM_BANKS],
+    bd_trk_alloc_if.ingress trk_alloc,
+    bd_srsp_if.src srsp_trk[NUM_CORES],
+    bd_srsp_if.src srsp_fwd[NUM_CORES],
+    bd_evt_if.listen evt[NUM_BANKS],
+    bd_err_if.src err
+);
+
+  localparam int REQ_W = $bits(core_req_t);
+  localparam int SRSP_W = $bits(srsp_line_t);
+  localparam int NUM_ERR_SRC = 2 * NUM_CORES;
+  localparam int ERR_SRC_W = $clog2(NUM_ERR_SRC);
+
+  // flat views of the interface arrays
+  logic [NUM_BANKS-1:0] bank_req_valid;
+  logic [NUM_BANKS-1:0] bank_req_ready;
+  core_req_t [NUM_BANKS-1:0] bank_req;
+  logic [NUM_BANKS-1:0] bank_wb_valid;
+  logic [NUM_BANKS-1:0] bank_wb_ready;
+  pass_t [NUM_BANKS-1:0] bank_wb_pass;
+  logic [NUM_BANKS-1:0] evt_valid;
+  bank_evt_t [NUM_BANKS-1:0] evt_data;
+  logic [NUM_CORES-1:0] trk_valid;
+  logic [NUM_CORES-1:0] trk_ready;
+  logic [NUM_CORES-1:0] fwd_valid;
+  logic [NUM_CORES-1:0] fwd_ready;
+  srsp_line_t [NUM_CORES-1:0] srsp_head;
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_if
+    assign req_out[b].valid = bank_req_valid[b];
+    assign req_out[b].req = bank_req[b];
+    assign bank_req_ready[b] = req_out[b].ready;
+    assign wb_out[b].valid = bank_wb_valid[b];
+    assign wb_out[b].pass = bank_wb_pass[b];
+    assign bank_wb_ready[b] = wb_out[b].ready;
+    assign evt_valid[b] = evt[b].valid;
+    assign evt_data[b] = evt[b].evt;
+  end
+
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_core_if
+    assign srsp_trk[c].valid = trk_valid[c];
+    assign srsp_trk[c].srsp = srsp_head[c];
+    assign trk_ready[c] = srsp_trk[c].ready;
+    assign srsp_fwd[c].valid = fwd_valid[c];
+    assign srsp_fwd[c].srsp = srsp_head[c];
+    assign fwd_ready[c] = srsp_fwd[c].ready;
+  end
+
+  // port registers
+  logic [NUM_CORES-1:0] port_valid_q;
+  core_req_t [NUM_CORES-1:0] port_req_q;
+  logic [NUM_CORES-1:0] last_valid_q;
+  txn_id_t [NUM_CORES-1:0] last_id_q;
+
+  logic [NUM_CORES-1:0] port_take;
+  logic [NUM_CORES-1:0] port_bad_op;
+  logic [NUM_CORES-1:0] port_id_busy;
+  logic [NUM_CORES-1:0] port_good;
+  logic [NUM_CORES-1:0] port_leave;
+  logic [NUM_CORES-1:0] port_drop;
+  bank_t [NUM_CORES-1:0] port_bank;
+
+  // request queues, one per core and bank
+  logic [NUM_CORES-1:0][NUM_BANKS-1:0] queue_push;
+  logic [NUM_CORES-1:0][NUM_BANKS-1:0] queue_space;
+  logic [NUM_CORES-1:0][NUM_BANKS-1:0] queue_valid;
+  logic [NUM_CORES-1:0][NUM_BANKS-1:0] queue_pop;
+  core_req_t [NUM_CORES-1:0][NUM_BANKS-1:0] queue_head;
+  logic [NUM_CORES-1:0][NUM_BANKS-1:0] bypass_offer;
+  logic [NUM_CORES-1:0][NUM_BANKS-1:0] bypass_taken;
+
+  // error records waiting for the log
+  logic [NUM_CORES-1:0] req_err_valid_q;
+  err_rec_t [NUM_CORES-1:0] req_err_rec_q;
+  logic [NUM_CORES-1:0] srsp_err_valid_q;
+  err_rec_t [NUM_CORES-1:0] srsp_err_rec_q;
+  logic [NUM_ERR_SRC-1:0] err_gnt;
+  logic [ERR_SRC_W-1:0] err_gnt_idx;
+  logic err_gnt_valid;
+  err_rec_t [NUM_ERR_SRC-1:0] err_recs;
+
+  // request checks
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_req_port
+    trk_idx_t trk;
+    logic busy;
+    logic await_ack;
+    logic same_id;
+
+    assign trk = {core_t'(c), port_req_q[c].id};
+    assign busy = trk_alloc.busy[trk];
+    assign await_ack = trk_alloc.await_ack[trk];
+    assign port_bank[c] = addr_bank(port_req_q[c].addr);
+
+    // the tracker shows an entry busy only from the cycle after its request was taken
+    assign same_id = last_valid_q[c] && (last_id_q[c] == port_req_q[c].id);
+
+    assign port_bad_op[c] = port_valid_q[c] && !same_id && (port_req_q[c].op == REQ_RSVD);
+    assign port_id_busy[c] = port_valid_q[c] && !same_id && !port_bad_op[c] && busy && !await_ack;
+    assign port_good[c] = port_valid_q[c] && !same_id && !port_bad_op[c] && !busy && !await_ack;
+    assign port_leave[c] = port_good[c] && queue_space[c][port_bank[c]];
+    assign port_drop[c] = (port_bad_op[c] || port_id_busy[c]) && !req_err_valid_q[c];
+
+    assign core_req_ready[c] = init.ports_open && (!port_valid_q[c] || port_leave[c] || port_drop[c]);
+    assign port_take[c] = core_req_valid[c] && core_req_ready[c];
+
+    assign trk_alloc.valid[c] = port_leave[c];
+    assign trk_alloc.req[c] = port_req_q[c];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        port_valid_q[c] <= 1'b0;
+        last_valid_q[c] <= 1'b0;
+        last_id_q[c] <= '0;
+      end else begin
+        if (port_take[c]) port_valid_q[c] <= 1'b1;
+        else if (port_leave[c] || port_drop[c]) port_valid_q[c] <= 1'b0;
+        last_valid_q[c] <= port_leave[c];
+        last_id_q[c] <= port_req_q[c].id;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (port_take[c]) begin
+        port_req_q[c].core <= core_t'(c);
+        port_req_q[c].id   <= core_req_id[c];
+        port_req_q[c].op   <= core_req_op_e'(core_req_op[c]);
+        port_req_q[c].addr <= core_req_addr[c][PA_W-1:LINE_OFFSET_W];
+      end
+    end
+
+    // one pending report per core; a bad request waits in the port while it is taken
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        req_err_valid_q[c] <= 1'b0;
+      end else if (port_drop[c]) begin
+        req_err_valid_q[c] <= 1'b1;
+      end else if (err_gnt[c]) begin
+        req_err_valid_q[c] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (port_drop[c]) begin
+        req_err_rec_q[c].syndrome <= port_bad_op[c] ? SYN_REQ_OPCODE : SYN_REQ_ID_BUSY;
+        req_err_rec_q[c].source <= ERR_SRC_CORE;
+        req_err_rec_q[c].msg_type <= 5'(port_req_q[c].op);
+        req_err_rec_q[c].src_node <= '0;
+        req_err_rec_q[c].core <= core_t'(c);
+        req_err_rec_q[c].addr <= port_req_q[c].addr;
+      end
+    end
+
+    // queues
+    for (genvar b = 0; b < NUM_BANKS; b++) begin : g_queue
+      logic in_ready;
+      logic [REQ_W-1:0] head;
+
+      assign bypass_offer[c][b] = port_good[c] && (port_bank[c] == bank_t'(b)) && !queue_valid[c][b];
+      assign queue_push[c][b] = port_leave[c] && (port_bank[c] == bank_t'(b)) && !bypass_taken[c][b];
+      assign queue_space[c][b] = in_ready;
+      assign queue_head[c][b] = core_req_t'(head);
+
+      bd_fifo #(
+          .WIDTH(REQ_W),
+          .DEPTH(REQ_QUEUE_DEPTH)
+      ) u_queue (
+          .clk(clk),
+          .rst_n(rst_n),
+          .in_valid(queue_push[c][b]),
+          .in_ready(in_ready),
+          .in_data(port_req_q[c]),
+          .out_valid(queue_valid[c][b]),
+          .out_ready(queue_pop[c][b]),
+          .out_data(head),
+          // verilator lint_off PINCONNECTEMPTY
+          // the fill level is not needed, in_ready says enough
+          .count()
+          // verilator lint_on PINCONNECTEMPTY
+      );
+    end
+  end
+
+  // bank request arbitration, a queue head or else the port register
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_req_bank
+    logic [NUM_CORES-1:0] cand;
+    logic [NUM_CORES-1:0] gnt;
+    core_t gnt_idx;
+    logic gnt_valid;
+    logic taken;
+
+    for (genvar c = 0; c < NUM_CORES; c++) begin : g_cand
+      assign cand[c] = queue_valid[c][b] || bypass_offer[c][b];
+      assign queue_pop[c][b] = gnt[c] && queue_valid[c][b] && bank_req_ready[b];
+      assign bypass_taken[c][b] = gnt[c] && !queue_valid[c][b] && bank_req_ready[b];
+    end
+
+    assign taken = gnt_valid && bank_req_ready[b];
+    assign bank_req_valid[b] = gnt_valid;
+    assign bank_req[b] = queue_valid[gnt_idx][b] ? queue_head[gnt_idx][b] : port_req_q[gnt_idx];
+
+    bd_rr_arb #(
+        .N(NUM_CORES),
+        .HOLD(1'b1)
+    ) u_arb (
+        .clk(clk),
+        .rst_n(rst_n),
+        .req(cand),
+        .advance(taken),
+        .gnt(gnt),
+        .gnt_idx(gnt_idx),
+        .gnt_valid(gnt_valid)
+    );
+  end
+
+  // snoop responses and write-backs
+  logic [NUM_CORES-1:0] srsp_push;
+  logic [NUM_CORES-1:0] srsp_space;
+  srsp_line_t [NUM_CORES-1:0] srsp_in;
+  logic [NUM_CORES-1:0] srsp_head_valid;
+  logic [NUM_CORES-1:0] srsp_pop;
+  logic [NUM_CORES-1:0] pend_valid_q;
+  core_srsp_op_e [NUM_CORES-1:0] pend_op_q;
+  snp_tag_t [NUM_CORES-1:0] pend_tag_q;
+  txn_id_t [NUM_CORES-1:0] pend_id_q;
+  line_addr_t [NUM_CORES-1:0] pend_addr_q;
+  beat_t [NUM_CORES-1:0] pend_data_q;
+  logic [NUM_CORES-1:0] pend_poison_q;
+  logic [NUM_CORES-1:0] wb_wait_q;
+  line_addr_t [NUM_CORES-1:0] wb_wait_addr_q;
+  bank_t [NUM_CORES-1:0] wb_wait_bank_q;
+  logic [NUM_CORES-1:0] wb_done;
+  logic [NUM_CORES-1:0][NUM_BANKS-1:0] wb_offer;
+  logic [NUM_CORES-1:0][NUM_BANKS-1:0] wb_taken;
+
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_srsp
+    logic take;
+    logic two_beat;
+    logic beat_err;
+    logic completes;
+    logic single;
+    line_addr_t addr;
+    core_srsp_op_e op;
+    logic head_go;
+    logic head_wb;
+    logic head_fwd;
+    logic [SRSP_W-1:0] head;
+
+    assign op = core_srsp_op_e'(core_srsp_op[c]);
+    assign addr = core_srsp_addr[c][PA_W-1:LINE_OFFSET_W];
+    assign two_beat = (op == SRSP_SNPACKDATA) || (op == SRSP_WBDATA);
+
+    assign core_srsp_ready[c] = init.fabric_open && srsp_space[c] && !srsp_err_valid_q[c];
+    assign take = core_srsp_valid[c] && core_srsp_ready[c];
+
+    // beat assembly
+    assign single = take && !core_srsp_beat[c] && !two_beat;
+    assign completes = take && core_srsp_beat[c] && pend_valid_q[c] && two_beat &&
+        (pend_op_q[c] == op);
+    assign beat_err = take && (core_srsp_beat[c] ? !completes : pend_valid_q[c]);
+    assign srsp_push[c] = single || completes;
+
+    always_comb begin
+      srsp_in[c] = '0;
+      srsp_in[c].core = core_t'(c);
+      srsp_in[c].op = op;
+      srsp_in[c].tag = core_srsp_tag[c];
+      srsp_in[c].id = core_srsp_id[c];
+      srsp_in[c].addr = addr;
+      if (completes) begin
+        srsp_in[c].tag = pend_tag_q[c];
+        srsp_in[c].id = pend_id_q[c];
+        srsp_in[c].addr = pend_addr_q[c];
+        srsp_in[c].poison = {core_srsp_poison[c], pend_poison_q[c]};
+        srsp_in[c].data = {core_srsp_data[c], pend_data_q[c]};
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        pend_valid_q[c] <= 1'b0;
+      end else if (take && !core_srsp_beat[c]) begin
+        pend_valid_q[c] <= two_beat;
+      end else if (completes) begin
+        pend_valid_q[c] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (take && !core_srsp_beat[c] && two_beat) begin
+        pend_op_q[c] <= op;
+        pend_tag_q[c] <= core_srsp_tag[c];
+        pend_id_q[c] <= core_srsp_id[c];
+        pend_addr_q[c] <= addr;
+        pend_poison_q[c] <= core_srsp_poison[c];
+        pend_data_q[c] <= core_srsp_data[c];
+      end
+    end
+
+    // a beat out of order is dropped, and so is a half-built message cut off by a new beat 0
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        srsp_err_valid_q[c] <= 1'b0;
+      end else if (beat_err) begin
+        srsp_err_valid_q[c] <= 1'b1;
+      end else if (err_gnt[NUM_CORES+c]) begin
+        srsp_err_valid_q[c] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (beat_err) begin
+        srsp_err_rec_q[c].syndrome <= SYN_SRSP_BEAT;
+        srsp_err_rec_q[c].source <= ERR_SRC_CORE;
+        srsp_err_rec_q[c].msg_type <= 5'(core_srsp_beat[c] ? op : pend_op_q[c]);
+        srsp_err_rec_q[c].src_node <= '0;
+        srsp_err_rec_q[c].core <= core_t'(c);
+        srsp_err_rec_q[c].addr <= core_srsp_beat[c] ? addr : pend_addr_q[c];
+      end
+    end
+
+    bd_fifo #(
+        .WIDTH(SRSP_W),
+        .DEPTH(SRSP_QUEUE_DEPTH)
+    ) u_queue (
+        .clk(clk),
+        .rst_n(rst_n),
+        .in_valid(srsp_push[c]),
+        .in_ready(srsp_space[c]),
+        .in_data(srsp_in[c]),
+        .out_valid(srsp_head_valid[c]),
+        .out_ready(srsp_pop[c]),
+        .out_data(head),
+        // verilator lint_off PINCONNECTEMPTY
+        // the fill level is not needed, in_ready says enough
+        .count()
+        // verilator lint_on PINCONNECTEMPTY
+    );
+
+    // retire in arrival order, nothing passes a write-back still in the bank
+    assign srsp_head[c] = srsp_line_t'(head);
+    assign head_go = srsp_head_valid[c] && !wb_wait_q[c];
+    assign head_wb = srsp_head[c].op == SRSP_WBDATA;
+    assign head_fwd = (srsp_head[c].op != SRSP_GRANTACK) && srsp_head[c].tag[SNP_TAG_FWD_BIT];
+    assign trk_valid[c] = head_go && !head_wb && !head_fwd;
+    assign fwd_valid[c] = head_go && !head_wb && head_fwd;
+
+    for (genvar b = 0; b < NUM_BANKS; b++) begin : g_offer
+      assign wb_offer[c][b] = head_go && head_wb && (addr_bank(srsp_head[c].addr) == bank_t'(b));
+    end
+
+    assign srsp_pop[c] = (trk_valid[c] && trk_ready[c]) || (fwd_valid[c] && fwd_ready[c]) ||
+        (|wb_taken[c]);
+
+    assign wb_done[c] = evt_valid[wb_wait_bank_q[c]] &&
+        (evt_data[wb_wait_bank_q[c]].kind == EVT_WB_DONE) &&
+        evt_data[wb_wait_bank_q[c]].cores[c] &&
+        (evt_data[wb_wait_bank_q[c]].addr == wb_wait_addr_q[c]);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        wb_wait_q[c] <= 1'b0;
+        wb_wait_addr_q[c] <= '0;
+        wb_wait_bank_q[c] <= '0;
+      end else if (|wb_taken[c]) begin
+        wb_wait_q[c] <= 1'b1;
+        wb_wait_addr_q[c] <= srsp_head[c].addr;
+        wb_wait_bank_q[c] <= addr_bank(srsp_head[c].addr);
+      end else if (wb_done[c]) begin
+        wb_wait_q[c] <= 1'b0;
+      end
+    end
+  end
+
+  // write-back passes, round-robin per bank
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_wb_bank
+    logic [NUM_CORES-1:0] cand;
+    logic [NUM_CORES-1:0] gnt;
+    core_t gnt_idx;
+    logic gnt_valid;
+
+    for (genvar c = 0; c < NUM_CORES; c++) begin : g_cand
+      assign cand[c] = wb_offer[c][b];
+      assign wb_taken[c][b] = gnt[c] && bank_wb_ready[b];
+    end
+
+    always_comb begin
+      bank_wb_pass[b] = '0;
+      bank_wb_pass[b].kind = PASS_WB;
+      bank_wb_pass[b].addr = srsp_head[gnt_idx].addr;
+      bank_wb_pass[b].trk = {gnt_idx, TXN_ID_W'(0)};
+      bank_wb_pass[b].cores = core_vec_t'(1) << gnt_idx;
+      bank_wb_pass[b].has_data = 1'b1;
+      bank_wb_pass[b].dirty = 1'b1;
+      bank_wb_pass[b].poison = |srsp_head[gnt_idx].poison;
+      bank_wb_pass[b].data = srsp_head[gnt_idx].data;
+    end
+
+    assign bank_wb_valid[b] = gnt_valid;
+
+    bd_rr_arb #(
+        .N(NUM_CORES),
+        .HOLD(1'b1)
+    ) u_arb (
+        .clk(clk),
+        .rst_n(rst_n),
+        .req(cand),
+        .advance(gnt_valid && bank_wb_ready[b]),
+        .gnt(gnt),
+        .gnt_idx(gnt_idx),
+        .gnt_valid(gnt_valid)
+    );
+  end
+
+  // error reports, one a cycle
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_err_rec
+    assign err_recs[c] = req_err_rec_q[c];
+    assign err_recs[NUM_CORES+c] = srsp_err_rec_q[c];
+  end
+
+  assign err.valid = err_gnt_valid;
+  assign err.rec   = err_recs[err_gnt_idx];
+
+  bd_rr_arb #(
+      .N(NUM_ERR_SRC)
+  ) u_err_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req({srsp_err_valid_q, req_err_valid_q}),
+      .advance(1'b1),
+      .gnt(err_gnt),
+      .gnt_idx(err_gnt_idx),
+      .gnt_valid(err_gnt_valid)
+  );
+
+endmodule

@@ -1,0 +1,107 @@
+module bd_core_ingress_chk
+  import bd_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic [NUM_BANKS-1:0] bank_req_valid,
+    input logic [NUM_BANKS-1:0] bank_req_ready,
+    input core_req_t [NUM_BANKS-1:0] bank_req,
+    input logic [NUM_BANKS-1:0] bank_wb_valid,
+    input logic [NUM_BANKS-1:0] bank_wb_ready,
+    input pass_t [NUM_BANKS-1:0] bank_wb_pass,
+    input logic [NUM_CORES-1:0] trk_valid,
+    input logic [NUM_CORES-1:0] trk_ready,
+    input logic [NUM_CORES-1:0] fwd_valid,
+    input logic [NUM_CORES-1:0] fwd_ready,
+    input srsp_line_t [NUM_CORES-1:0] srsp_head,
+    input logic [NUM_CORES-1:0] wb_wait_q,
+    input logic [NUM_CORES-1:0] port_leave,
+    input logic [NUM_CORES-1:0] port_valid_q,
+    input core_req_t [NUM_CORES-1:0] port_req,
+    input logic [NUM_CORES-1:0] core_req_ready
+);
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+    a_req_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (bank_req_valid[b] && !bank_req_ready[b]) |=> bank_req_valid[b] && $stable(
+        bank_req[b]
+    ));
+    a_req_bank :
+    assert property (@(posedge clk) disable iff (!rst_n) bank_req_valid[b] |-> (addr_bank(
+        bank_req[b].addr
+    ) == bank_t'(b)) && (bank_req[b].op != REQ_RSVD));
+    a_wb_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (bank_wb_valid[b] && !bank_wb_ready[b]) |=> bank_wb_valid[b] && $stable(
+        bank_wb_pass[b]
+    ));
+    a_wb_pass :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        bank_wb_valid[b] |-> (bank_wb_pass[b].kind == PASS_WB) && $onehot(
+        bank_wb_pass[b].cores
+    ) && (addr_bank(
+        bank_wb_pass[b].addr
+    ) == bank_t'(b)) && bank_wb_pass[b].has_data && bank_wb_pass[b].dirty);
+  end
+
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
+    a_trk_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (trk_valid[c] && !trk_ready[c]) |=> trk_valid[c] && $stable(
+        srsp_head[c]
+    ));
+    a_fwd_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (fwd_valid[c] && !fwd_ready[c]) |=> fwd_valid[c] && $stable(
+        srsp_head[c]
+    ));
+    a_trk_route :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        trk_valid[c] |-> (srsp_head[c].op == SRSP_GRANTACK) ||
+        ((srsp_head[c].op inside {SRSP_SNPACK, SRSP_SNPACKDATA}) &&
+        !srsp_head[c].tag[SNP_TAG_FWD_BIT]));
+    a_fwd_route :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        fwd_valid[c] |-> (srsp_head[c].op inside {SRSP_SNPACK, SRSP_SNPACKDATA}) &&
+        srsp_head[c].tag[SNP_TAG_FWD_BIT]);
+    a_core_field :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (trk_valid[c] || fwd_valid[c]) |-> srsp_head[c].core == core_t'(c));
+    // nothing of a core passes a write-back that the bank has not finished
+    a_wb_order :
+    assert property (@(posedge clk) disable iff (!rst_n) wb_wait_q[c] |-> !trk_valid[c] && !fwd_valid[c]);
+    a_alloc_from_port :
+    assert property (@(posedge clk) disable iff (!rst_n) port_leave[c] |-> port_valid_q[c]);
+    // the tracker marks an entry busy a cycle late, so one ID is never taken twice in a row
+    a_alloc_spaced :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        port_leave[c] |=> !(port_leave[c] && (port_req[c].id == $past(
+        port_req[c].id
+    ))));
+    a_closed_in_reset :
+    assert property (@(posedge clk) !rst_n |-> !core_req_ready[c]);
+  end
+
+endmodule
+
+bind bd_core_ingress bd_core_ingress_chk u_core_ingress_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .bank_req_valid(bank_req_valid),
+    .bank_req_ready(bank_req_ready),
+    .bank_req(bank_req),
+    .bank_wb_valid(bank_wb_valid),
+    .bank_wb_ready(bank_wb_ready),
+    .bank_wb_pass(bank_wb_pass),
+    .trk_valid(trk_valid),
+    .trk_ready(trk_ready),
+    .fwd_valid(fwd_valid),
+    .fwd_ready(fwd_ready),
+    .srsp_head(srsp_head),
+    .wb_wait_q(wb_wait_q),
+    .port_leave(port_leave),
+    .port_valid_q(port_valid_q),
+    .port_req(port_req_q),
+    .core_req_ready(core_req_ready)
+);

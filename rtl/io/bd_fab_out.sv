@@ -1,0 +1,177 @@
+module bd_fab_out
+  import bd_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    bd_cfg_if.user cfg,
+
+    bd_fab_tx_if.dst rac_req,
+    bd_fab_tx_if.dst rac_rsp,
+    bd_fab_tx_if.dst fwd_rsp,
+    bd_fab_tx_if.dst ctl_rsp,
+    bd_fab_tx_if.dst fwd_dat,
+    bd_fab_tx_if.dst wbb_dat,
+
+    output logic fab_req_out_valid,
+    input logic fab_req_out_ready,
+    output logic [FAB_MSG_W-1:0] fab_req_out_msg,
+    output logic fab_rsp_out_valid,
+    input logic fab_rsp_out_ready,
+    output logic [FAB_MSG_W-1:0] fab_rsp_out_msg,
+    output logic fab_dat_out_valid,
+    input logic fab_dat_out_ready,
+    output logic [FAB_DAT_W-1:0] fab_dat_out_msg
+);
+
+  localparam int NUM_RSP_SRC = 3;
+  localparam int NUM_DAT_SRC = 2;
+
+  node_t own_node;
+
+  assign own_node = {1'b0, cfg.cluster_id};
+
+  function automatic fab_msg_t stamp_msg(input fab_hdr_t hdr, input node_t src);
+    fab_hdr_t stamped;
+    stamped = hdr;
+    stamped.src = src;
+    stamp_msg.hdr = stamped;
+    stamp_msg.crc = crc_hdr(stamped);
+  endfunction
+
+  // req vnet, one source
+  logic req_in_ready;
+  fab_msg_t req_msg;
+
+  assign req_msg = stamp_msg(rac_req.hdr, own_node);
+  assign rac_req.ready = req_in_ready;
+
+  bd_fifo #(
+      .WIDTH(FAB_MSG_W),
+      .DEPTH(2)
+  ) u_req_buf (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(rac_req.valid),
+      .in_ready(req_in_ready),
+      .in_data(req_msg),
+      .out_valid(fab_req_out_valid),
+      .out_ready(fab_req_out_ready),
+      .out_data(fab_req_out_msg),
+      // verilator lint_off PINCONNECTEMPTY
+      // the fill level is not needed, in_ready says enough
+      .count()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
+  // rsp vnet: rac, forward handler, reset control
+  logic [NUM_RSP_SRC-1:0] rsp_cand;
+  logic [NUM_RSP_SRC-1:0] rsp_gnt;
+  logic [1:0] rsp_gnt_idx;
+  logic rsp_gnt_valid;
+  logic rsp_in_ready;
+  fab_hdr_t rsp_hdr;
+  fab_msg_t rsp_msg;
+
+  assign rsp_cand = {ctl_rsp.valid, fwd_rsp.valid, rac_rsp.valid};
+  assign rac_rsp.ready = rsp_gnt[0] && rsp_in_ready;
+  assign fwd_rsp.ready = rsp_gnt[1] && rsp_in_ready;
+  assign ctl_rsp.ready = rsp_gnt[2] && rsp_in_ready;
+
+  always_comb begin
+    case (rsp_gnt_idx)
+      2'd1: rsp_hdr = fwd_rsp.hdr;
+      2'd2: rsp_hdr = ctl_rsp.hdr;
+      default: rsp_hdr = rac_rsp.hdr;
+    endcase
+  end
+
+  assign rsp_msg = stamp_msg(rsp_hdr, own_node);
+
+  bd_rr_arb #(
+      .N(NUM_RSP_SRC)
+  ) u_rsp_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(rsp_cand),
+      .advance(rsp_in_ready),
+      .gnt(rsp_gnt),
+      .gnt_idx(rsp_gnt_idx),
+      .gnt_valid(rsp_gnt_valid)
+  );
+
+  bd_fifo #(
+      .WIDTH(FAB_MSG_W),
+      .DEPTH(2)
+  ) u_rsp_buf (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(rsp_gnt_valid),
+      .in_ready(rsp_in_ready),
+      .in_data(rsp_msg),
+      .out_valid(fab_rsp_out_valid),
+      .out_ready(fab_rsp_out_ready),
+      .out_data(fab_rsp_out_msg),
+      // verilator lint_off PINCONNECTEMPTY
+      // the fill level is not needed, in_ready says enough
+      .count()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
+  // dat vnet: forward handler, write-back buffer
+  logic [NUM_DAT_SRC-1:0] dat_cand;
+  logic [NUM_DAT_SRC-1:0] dat_gnt;
+  logic dat_gnt_idx;
+  logic dat_gnt_valid;
+  logic dat_in_ready;
+  fab_hdr_t dat_hdr;
+  line_t dat_data;
+  logic dat_poison;
+  fab_dat_t dat_msg;
+
+  assign dat_cand = {wbb_dat.valid, fwd_dat.valid};
+  assign fwd_dat.ready = dat_gnt[0] && dat_in_ready;
+  assign wbb_dat.ready = dat_gnt[1] && dat_in_ready;
+
+  assign dat_hdr = dat_gnt_idx ? wbb_dat.hdr : fwd_dat.hdr;
+  assign dat_data = dat_gnt_idx ? wbb_dat.data : fwd_dat.data;
+  assign dat_poison = dat_gnt_idx ? wbb_dat.poison : fwd_dat.poison;
+
+  always_comb begin
+    dat_msg.hdr = dat_hdr;
+    dat_msg.hdr.src = own_node;
+    dat_msg.data = dat_data;
+    dat_msg.poison = dat_poison;
+    dat_msg.crc = crc_dat(dat_msg.hdr, dat_data, dat_poison);
+  end
+
+  bd_rr_arb #(
+      .N(NUM_DAT_SRC)
+  ) u_dat_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(dat_cand),
+      .advance(dat_in_ready),
+      .gnt(dat_gnt),
+      .gnt_idx(dat_gnt_idx),
+      .gnt_valid(dat_gnt_valid)
+  );
+
+  bd_fifo #(
+      .WIDTH(FAB_DAT_W),
+      .DEPTH(2)
+  ) u_dat_buf (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(dat_gnt_valid),
+      .in_ready(dat_in_ready),
+      .in_data(dat_msg),
+      .out_valid(fab_dat_out_valid),
+      .out_ready(fab_dat_out_ready),
+      .out_data(fab_dat_out_msg),
+      // verilator lint_off PINCONNECTEMPTY
+      // the fill level is not needed, in_ready says enough
+      .count()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
+endmodule

@@ -189,9 +189,12 @@ other entry. "Others" means the sharer vector without the requester.
    * - tag hit, RdX or Upg, others not empty
      - none
      - ``EVT_SNOOP`` SnpInv to the others
-   * - tag hit, RdX or Upg, cluster S, no others
+   * - tag hit, Upg from a sharer, cluster S, no others
      - way marked busy
      - ``EVT_MISS`` with MSG_UPG, no victim
+   * - tag hit, RdX (or Upg from a non-sharer), cluster S, no others
+     - way marked busy
+     - ``EVT_MISS`` with MSG_GETX into the same way, no victim
    * - tag miss, a way free of busy
      - victim chosen and marked busy
      - ``EVT_MISS`` with MSG_GETS (RdS) or MSG_GETX, victim fields

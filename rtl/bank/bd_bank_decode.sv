@@ -176,8 +176,9 @@ module bd_bank_decode
             lru_touch = 1'b1;
             if (!upg_sharer) data_en = 1'b1;
           end else begin
+            // a core without an S copy needs data, so only its own upgrade goes out as Upg
             evt.kind = EVT_MISS;
-            evt.msg_type = MSG_UPG;
+            evt.msg_type = upg_sharer ? MSG_UPG : MSG_GETX;
             evt.way = hit_way;
             evt.rac = rac_idx_t'(pass.trk);
             next.busy = 1'b1;

@@ -293,7 +293,7 @@ package bank_ref_pkg;
             touch(s, hw);
           end else begin
             o.evt.kind = EVT_MISS;
-            o.evt.msg_type = MSG_UPG;
+            o.evt.msg_type = (p.op == REQ_UPG && e.sharers[rc]) ? MSG_UPG : MSG_GETX;
             o.evt.way = way_t'(hw);
             o.evt.rac = rac_idx_t'(p.trk);
             o.evt.victim_valid = 0;

@@ -962,14 +962,14 @@ module tb;
     drain();
     last_rsp(RSP_DATAM);
 
-    // a clean S line: RdS gives DataS, RdX with no other sharer goes to the home as Upg
+    // a clean S line: RdS gives DataS, RdX with no other sharer goes to the home as GetX
     a = line(3, 'h102);
     install(5, 0, REQ_RDS, a, GRANT_S, way);
     req_evt(5, 1, REQ_RDS, a, EVT_GRANT, e);
     drain();
     last_rsp(RSP_DATAS);
     req_evt(5, 2, REQ_RDX, a, EVT_MISS, e);
-    if (e.msg_type != MSG_UPG || e.way != way || e.victim_valid) fail("Upg miss");
+    if (e.msg_type != MSG_GETX || e.way != way || e.victim_valid) fail("GetX miss on an S line");
     fill_line(5, 2, a, way, GRANT_M, 8'h20);
     drain();
 

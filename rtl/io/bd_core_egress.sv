@@ -46,7 +46,10 @@ module bd_core_egress
   // flat views of the writer ports
   logic [NUM_WRITERS-1:0] rsv_valid;
   core_t [NUM_WRITERS-1:0] rsv_core;
+  // a writer's grant depends only on the grants of lower-numbered writers
+  // verilator lint_off UNOPTFLAT
   logic [NUM_WRITERS-1:0] rsv_grant;
+  // verilator lint_on UNOPTFLAT
   slot_t [NUM_WRITERS-1:0] rsv_slot;
   logic [NUM_WRITERS-1:0] wr_valid;
   core_t [NUM_WRITERS-1:0] wr_core;

@@ -37,7 +37,7 @@ module bd_fab_in
   // verilator lint_off UNUSEDSIGNAL
   // both functions read only some header fields
   function automatic syndrome_e port_check(input fab_hdr_t hdr, input logic crc_ok,
-                                           input vnet_e port_vnet, input cluster_t cluster_id,
+                                           input vnet_e port_vnet, input cluster_t own_cluster,
                                            input epoch_t epoch);
     logic known;
     logic to_cluster;
@@ -61,20 +61,20 @@ module bd_fab_in
     // data may also come from another cluster that owned the line
     if (port_vnet == VNET_DAT) begin
       src_ok = (hdr.src == HOME_NODE) ||
-          ((hdr.src < node_t'(NUM_CLUSTERS)) && (hdr.src != {1'b0, cluster_id}));
+          ((hdr.src < node_t'(NUM_CLUSTERS)) && (hdr.src != {1'b0, own_cluster}));
     end else begin
       src_ok = hdr.src == HOME_NODE;
     end
 
     case (hdr.msg_type)
       MSG_FWDGETS, MSG_FWDGETX, MSG_INV, MSG_CLRESETACK: epoch_ok = hdr.dst_epoch == epoch;
-      default: epoch_ok = (hdr.tag.epoch == epoch) && (hdr.tag.cluster == cluster_id);
+      default: epoch_ok = (hdr.tag.epoch == epoch) && (hdr.tag.cluster == own_cluster);
     endcase
 
     if (!crc_ok) port_check = SYN_CRC;
     else if (!known) port_check = SYN_BAD_TYPE;
     else if (!to_cluster || (msg_vnet(hdr.msg_type) != port_vnet)) port_check = SYN_BAD_VNET;
-    else if (hdr.dst != {1'b0, cluster_id}) port_check = SYN_BAD_DST;
+    else if (hdr.dst != {1'b0, own_cluster}) port_check = SYN_BAD_DST;
     else if (!src_ok) port_check = SYN_BAD_SRC;
     else if (!epoch_ok) port_check = SYN_STALE_EPOCH;
     else port_check = SYN_NONE;

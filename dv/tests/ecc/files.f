@@ -1,0 +1,5 @@
+-Irtl
+rtl/bd_pkg.sv
+rtl/ecc/bd_secded_enc.sv
+rtl/ecc/bd_secded_dec.sv
+dv/tests/ecc/tb.sv

@@ -1,0 +1,17 @@
+-Irtl
+rtl/bd_pkg.sv
+rtl/if/bd_cfg_if.sv
+rtl/if/bd_err_if.sv
+rtl/if/bd_evt_if.sv
+rtl/if/bd_fab_rx_if.sv
+rtl/if/bd_fab_tx_if.sv
+rtl/if/bd_pass_if.sv
+rtl/if/bd_rsp_if.sv
+rtl/if/bd_wake_if.sv
+dv/models/fakeregfile_64x64.sv
+rtl/ram/bd_ram_1r1w.sv
+rtl/common/bd_rr_arb.sv
+rtl/rac/bd_rac_backoff.sv
+rtl/rac/bd_rac.sv
+rtl/rac/bd_rac_chk.sv
+dv/tests/rac/tb.sv

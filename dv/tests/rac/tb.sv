@@ -1,0 +1,1050 @@
+module tb;
+  import bd_pkg::*;
+
+  localparam cluster_t CLUSTER = 3'd3;
+  localparam epoch_t EPOCH = 2'd2;
+  localparam int SPARE_FIRST = 56;
+  localparam int TIMEOUT = 400000;
+  localparam int RANDOM_PER_WORKER = 50;
+
+  logic clk = 1'b0;
+  logic rst_n;
+  int   cyc = 0;
+
+  always #5 clk = ~clk;
+
+  always @(posedge clk) cyc <= cyc + 1;
+
+  bd_cfg_if cfg ();
+  bd_evt_if evt[NUM_BANKS] ();
+  bd_pass_if fill[NUM_BANKS] ();
+  bd_fab_tx_if req_out ();
+  bd_fab_tx_if rsp_out ();
+  bd_fab_rx_if rsp_in ();
+  bd_fab_rx_if dat_in ();
+  bd_rsp_if rsp ();
+  bd_wake_if wake ();
+  bd_err_if err ();
+
+  bd_rac dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .evt(evt),
+      .fill(fill),
+      .req_out(req_out),
+      .rsp_out(rsp_out),
+      .rsp_in(rsp_in),
+      .dat_in(dat_in),
+      .rsp(rsp),
+      .wake(wake),
+      .err(err)
+  );
+
+  int errors = 0;
+
+  task automatic fail(input string msg);
+    $error("[%0d] %s", cyc, msg);
+    errors++;
+    if (errors > 20) $fatal(1, "too many errors");
+  endtask
+
+  function automatic int urand(input int lo, input int hi);
+    urand = lo + int'($urandom % (hi - lo + 1));
+  endfunction
+
+  function automatic line_t rand_line();
+    line_t l;
+    for (int i = 0; i < LINE_W / 32; i++) l[i*32+:32] = $urandom;
+    rand_line = l;
+  endfunction
+
+  // knobs the phases turn
+  int req_ready_pct = 100;
+  int ub_ready_pct = 100;
+  int fill_ready_pct = 100;
+  int rsv_grant_pct = 100;
+  logic [NUM_CORES-1:0] core_stall = '0;
+
+  // bank event queues, one event per bank a cycle
+  bank_evt_t evq[NUM_BANKS][$];
+
+  logic [NUM_BANKS-1:0] ev_seen;
+  bank_evt_t ev_seen_evt[NUM_BANKS];
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+    assign ev_seen[b] = evt[b].valid;
+    assign ev_seen_evt[b] = evt[b].evt;
+
+    always @(posedge clk) begin
+      if (!rst_n) evt[b].valid <= 1'b0;
+      else if (evq[b].size() > 0) begin
+        evt[b].valid <= 1'b1;
+        evt[b].evt   <= evq[b].pop_front();
+      end else evt[b].valid <= 1'b0;
+    end
+
+    always @(posedge clk) fill[b].ready <= (urand(1, 100) <= fill_ready_pct);
+  end
+
+  function automatic bank_evt_t blank_evt(input evt_kind_e kind);
+    bank_evt_t e;
+    e = '0;
+    e.kind = kind;
+    blank_evt = e;
+  endfunction
+
+  // fabric monitors
+  fab_hdr_t req_seen[NUM_RAC][$];
+  int req_cyc[NUM_RAC][$];
+  fab_hdr_t ub_seen[NUM_RAC][$];
+  int ub_cyc[NUM_RAC];
+  int miss_cyc[NUM_RAC];
+  int fill_done_cyc[NUM_RAC];
+  pass_t fill_seen[NUM_RAC][$];
+  int fill_cyc[NUM_RAC];
+  int nack_cyc[NUM_RAC];
+  int dat_cyc[NUM_RAC];
+  int req_count = 0;
+
+  always @(posedge clk) begin
+    req_out.ready <= (urand(1, 100) <= req_ready_pct);
+    rsp_out.ready <= (urand(1, 100) <= ub_ready_pct);
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (req_out.valid && req_out.ready) begin
+        req_seen[req_out.hdr.tag.entry].push_back(req_out.hdr);
+        req_cyc[req_out.hdr.tag.entry].push_back(cyc);
+        req_count++;
+      end
+      if (rsp_out.valid && rsp_out.ready) begin
+        if (rsp_out.hdr.msg_type != MSG_UNBLOCK) fail("rsp_out carries something else");
+        if (fill_done_cyc[rsp_out.hdr.tag.entry] < 0) fail("Unblock before the fill was installed");
+        ub_seen[rsp_out.hdr.tag.entry].push_back(rsp_out.hdr);
+        ub_cyc[rsp_out.hdr.tag.entry] = cyc;
+      end
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (ev_seen[b] && ev_seen_evt[b].kind == EVT_MISS) miss_cyc[ev_seen_evt[b].trk] = cyc;
+      end
+      if (rsp_in.valid && rsp_in.hdr.msg_type == MSG_NACK) nack_cyc[rsp_in.hdr.tag.entry] = cyc;
+      if (dat_in.valid) dat_cyc[dat_in.hdr.tag.entry] = cyc;
+    end
+  end
+
+  logic [NUM_BANKS-1:0] fill_fire;
+  rac_idx_t fill_fire_rac[NUM_BANKS];
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_fill_mon
+    assign fill_fire[b] = fill[b].valid && fill[b].ready;
+    assign fill_fire_rac[b] = fill[b].pass.rac;
+
+    always @(posedge clk) begin
+      if (rst_n && fill[b].valid && fill[b].ready) begin
+        if (addr_bank(fill[b].pass.addr) != BANK_W'(b)) fail("fill pass to the wrong bank");
+        fill_seen[fill[b].pass.rac].push_back(fill[b].pass);
+        fill_cyc[fill[b].pass.rac] = cyc;
+      end
+    end
+  end
+
+  // home side drivers: one message a port a cycle, sent when due
+  typedef struct {
+    fab_hdr_t hdr;
+    line_t data;
+    logic poison;
+    int due;
+  } msg_t;
+
+  msg_t rsp_q[$];
+  msg_t dat_q[$];
+
+  function automatic int due_index(ref msg_t q[$]);
+    due_index = -1;
+    foreach (q[i]) begin
+      if (q[i].due <= cyc) begin
+        due_index = i;
+        break;
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    int i;
+    if (!rst_n) begin
+      rsp_in.valid <= 1'b0;
+      dat_in.valid <= 1'b0;
+    end else begin
+      i = due_index(rsp_q);
+      rsp_in.valid <= (i >= 0);
+      if (i >= 0) begin
+        rsp_in.hdr <= rsp_q[i].hdr;
+        rsp_in.data <= '0;
+        rsp_in.poison <= 1'b0;
+        rsp_q.delete(i);
+      end
+      i = due_index(dat_q);
+      dat_in.valid <= (i >= 0);
+      if (i >= 0) begin
+        dat_in.hdr <= dat_q[i].hdr;
+        dat_in.data <= dat_q[i].data;
+        dat_in.poison <= dat_q[i].poison;
+        dat_q.delete(i);
+      end
+    end
+  end
+
+  function automatic fab_hdr_t answer_hdr(
+      input msg_type_e msg_type, input int r, input logic [GEN_W-1:0] gen,
+      input logic [ATTEMPT_W-1:0] attempt, input line_addr_t addr, input grant_e grant);
+    fab_hdr_t h;
+    h = '0;
+    h.msg_type = msg_type;
+    h.src = HOME_NODE;
+    h.dst = node_t'(CLUSTER);
+    h.addr = addr;
+    h.tag.cluster = CLUSTER;
+    h.tag.epoch = EPOCH;
+    h.tag.entry = rac_idx_t'(r);
+    h.tag.gen = gen;
+    h.tag.attempt = attempt;
+    h.grant = grant;
+    answer_hdr = h;
+  endfunction
+
+  task automatic send_rsp(input fab_hdr_t h, input int delay);
+    msg_t m;
+    m.hdr = h;
+    m.data = '0;
+    m.poison = 1'b0;
+    m.due = cyc + delay;
+    rsp_q.push_back(m);
+  endtask
+
+  task automatic send_dat(input fab_hdr_t h, input line_t data, input logic poison,
+                          input int delay);
+    msg_t m;
+    m.hdr = h;
+    m.data = data;
+    m.poison = poison;
+    m.due = cyc + delay;
+    dat_q.push_back(m);
+  endtask
+
+  // response buffer model: four lines a core, reserved then written
+  logic [RSP_LINES-1:0] slot_rsv[NUM_CORES];
+  int slot_free_at[NUM_CORES][RSP_LINES];
+  int grant_roll;
+
+  always @(posedge clk) grant_roll <= urand(1, 100);
+
+  always_comb begin
+    rsp.rsv_grant = 1'b0;
+    rsp.rsv_slot  = '0;
+    if (rsp.rsv_valid && !core_stall[rsp.rsv_core] && grant_roll <= rsv_grant_pct) begin
+      for (int s = RSP_LINES - 1; s >= 0; s--) begin
+        if (!slot_rsv[rsp.rsv_core][s] && slot_free_at[rsp.rsv_core][s] <= cyc) begin
+          rsp.rsv_grant = 1'b1;
+          rsp.rsv_slot  = RSP_SLOT_W'(s);
+        end
+      end
+    end
+  end
+
+  // expected core responses, by tracker entry
+  typedef struct {
+    bit valid;
+    core_rsp_op_e op;
+    line_addr_t addr;
+    line_t data;
+    logic poison;
+    bit check_data;
+    int owner;
+  } exp_rsp_t;
+
+  exp_rsp_t exp_rsp[NUM_TRK];
+  int got_rsp[NUM_TRK];
+  int rsp_wr_cyc[NUM_TRK];
+  int rsp_count = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int c = 0; c < NUM_CORES; c++) begin
+        slot_rsv[c] <= '0;
+        for (int s = 0; s < RSP_LINES; s++) slot_free_at[c][s] <= 0;
+      end
+    end else begin
+      if (rsp.rsv_valid && rsp.rsv_grant) slot_rsv[rsp.rsv_core][rsp.rsv_slot] <= 1'b1;
+      if (rsp.wr_valid) begin
+        int t;
+        rsp_line_t l;
+        l = rsp.wr_line;
+        t = {rsp.wr_core, l.id};
+        rsp_count++;
+        if (!slot_rsv[rsp.wr_core][rsp.wr_slot]) fail("response written to an unreserved slot");
+        slot_rsv[rsp.wr_core][rsp.wr_slot] <= 1'b0;
+        slot_free_at[rsp.wr_core][rsp.wr_slot] <= cyc + urand(2, 4);
+        if (!exp_rsp[t].valid) fail($sformatf("response to tracker %0d not expected", t));
+        else begin
+          if (l.op != exp_rsp[t].op)
+            fail($sformatf("tracker %0d got op %0d, expected %0d", t, l.op, exp_rsp[t].op));
+          if (l.addr != exp_rsp[t].addr) fail($sformatf("tracker %0d got the wrong address", t));
+          if (exp_rsp[t].check_data && l.data != exp_rsp[t].data)
+            fail($sformatf("tracker %0d got the wrong data", t));
+          if (exp_rsp[t].check_data && l.poison != {BEATS{exp_rsp[t].poison}})
+            fail($sformatf("tracker %0d got the wrong poison", t));
+          begin
+            bit now;
+            now = 0;
+            for (int b = 0; b < NUM_BANKS; b++)
+            if (fill_fire[b] && fill_fire_rac[b] == rac_idx_t'(exp_rsp[t].owner)) now = 1;
+            if (!now && (fill_cyc[exp_rsp[t].owner] < 0 || fill_cyc[exp_rsp[t].owner] > cyc))
+              fail($sformatf("tracker %0d served before its fill pass entered P0", t));
+          end
+          exp_rsp[t].valid = 0;
+          got_rsp[t]++;
+          rsp_wr_cyc[t] = cyc;
+        end
+      end
+    end
+  end
+
+  // error reports: each one must match an injected fault
+  typedef struct {
+    line_addr_t addr;
+    msg_type_e msg_type;
+    int allowed;
+  } exp_err_t;
+
+  exp_err_t exp_err[$];
+  int err_count = 0;
+
+  function automatic int syn_bit(input syndrome_e s);
+    syn_bit = 1 << int'(s);
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && err.valid) begin
+      int hit;
+      hit = -1;
+      err_count++;
+      foreach (exp_err[i]) begin
+        if (exp_err[i].addr == err.rec.addr && exp_err[i].msg_type == err.rec.msg_type &&
+            (exp_err[i].allowed & syn_bit(
+                err.rec.syndrome
+            )) != 0) begin
+          hit = i;
+          break;
+        end
+      end
+      if (err.rec.source != ERR_SRC_RAC) fail("error record from the wrong source");
+      if (hit < 0)
+        fail($sformatf(
+             "unexpected error syndrome %0d type %0d addr %h",
+             err.rec.syndrome,
+             err.rec.msg_type,
+             err.rec.addr
+             ));
+      else exp_err.delete(hit);
+    end
+  end
+
+  task automatic expect_err(input line_addr_t addr, input msg_type_e msg_type, input int allowed);
+    exp_err_t e;
+    e.addr = addr;
+    e.msg_type = msg_type;
+    e.allowed = allowed;
+    exp_err.push_back(e);
+  endtask
+
+  // reference: response a fill gives its owner
+  function automatic core_rsp_op_e owner_rsp(input msg_type_e ty, input grant_e grant,
+                                             input bit has_data, input int readers);
+    if (ty == MSG_GETS) owner_rsp = (grant == GRANT_E && readers == 0) ? RSP_DATAE : RSP_DATAS;
+    else if (has_data) owner_rsp = RSP_DATAM;
+    else owner_rsp = RSP_GRANTX;
+  endfunction
+
+  function automatic core_req_op_e pass_op(input msg_type_e ty);
+    pass_op = (ty == MSG_GETS) ? REQ_RDS : (ty == MSG_UPG) ? REQ_UPG : REQ_RDX;
+  endfunction
+
+  // backoff window for the attempt about to go out
+  function automatic int window(input int base, input int attempt, input int threshold);
+    int w;
+    if (attempt >= threshold) w = base;
+    else begin
+      w = base;
+      for (int i = 1; i < attempt && w < BACKOFF_CAP; i++) w = w * 2;
+      if (w > BACKOFF_CAP) w = BACKOFF_CAP;
+    end
+    if (w == 0) w = 1;
+    window = w;
+  endfunction
+
+  // tracker entries in use by the testbench
+  bit trk_busy[NUM_TRK];
+  logic [GEN_W-1:0] gen_model[NUM_RAC];
+  int txn_done = 0;
+  int req_latency_max = 0;
+  int dat_latency_min = 1000;
+  int delay_max[int];
+  int delay_slack = 1;
+  bit check_delay = 1'b0;
+
+  task automatic push_evt(input bank_t b, input bank_evt_t e);
+    evq[b].push_back(e);
+  endtask
+
+  task automatic wait_cycles(input int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  typedef struct {
+    int r;
+    msg_type_e ty;
+    line_addr_t addr;
+    bit victim;
+    int victim_delay;
+    int readers[$];
+    int nacks;
+    int faults;
+    bit dup;
+    int late_merge;
+    bit skip_miss;
+  } txn_t;
+
+  // one miss from its event to its Unblock
+  task automatic run_txn(input txn_t t);
+    bank_t b;
+    bank_evt_t e;
+    fab_hdr_t h;
+    int attempt;
+    int thr;
+    int base;
+    grant_e grant;
+    bit has_data;
+    line_t data;
+    logic poison;
+    int merged;
+    int t0;
+
+    b = addr_bank(t.addr);
+    thr = int'(cfg.esc_threshold);
+    base = int'(cfg.backoff_base);
+    gen_model[t.r] = gen_model[t.r] + 1'b1;
+    fill_cyc[t.r] = -1;
+    fill_done_cyc[t.r] = -1;
+    while (fill_seen[t.r].size() > 0) void'(fill_seen[t.r].pop_front());
+
+    e = blank_evt(EVT_MISS);
+    e.trk = trk_idx_t'(t.r);
+    e.addr = t.addr;
+    e.msg_type = t.ty;
+    e.way = way_t'(urand(0, NUM_WAYS - 1));
+    e.victim_valid = t.victim;
+    if (!t.skip_miss) push_evt(b, e);
+
+    // victim leaves on its own time
+    if (t.victim) begin
+      fork
+        begin
+          bank_evt_t v;
+          wait_cycles(t.victim_delay);
+          v = blank_evt(EVT_EVICT_DONE);
+          v.trk = trk_idx_t'(t.r);
+          v.rac = rac_idx_t'(t.r);
+          v.addr = t.addr;
+          push_evt(b, v);
+        end
+      join_none
+    end
+
+    // readers join while the request is out
+    merged = 0;
+    foreach (t.readers[i]) begin
+      if (i < t.readers.size() - t.late_merge) begin
+        bank_evt_t m;
+        wait_cycles(urand(0, 6));
+        m = blank_evt(EVT_MERGE);
+        m.trk = trk_idx_t'(t.readers[i]);
+        m.owner = trk_idx_t'(t.r);
+        m.addr = t.addr;
+        push_evt(b, m);
+        merged++;
+      end
+    end
+
+    // home: Nacks, then the answer
+    attempt = 0;
+    forever begin
+      t0 = cyc;
+      while (!(req_seen[t.r].size() > 0 || cyc > t0 + 5000)) @(posedge clk);
+      if (req_seen[t.r].size() == 0) begin
+        fail($sformatf("entry %0d sent no request", t.r));
+        return;
+      end
+      h  = req_seen[t.r].pop_front();
+      t0 = req_cyc[t.r].pop_front();
+      if (h.msg_type != t.ty || h.addr != t.addr || h.dst != HOME_NODE)
+        fail($sformatf("entry %0d request fields wrong", t.r));
+      if (h.tag.cluster != CLUSTER || h.tag.epoch != EPOCH) fail("request tag cluster or epoch");
+      if (h.tag.gen != gen_model[t.r] || h.tag.attempt != ATTEMPT_W'(attempt))
+        fail($sformatf(
+             "entry %0d tag gen %0d attempt %0d, expected %0d %0d",
+             t.r,
+             h.tag.gen,
+             h.tag.attempt,
+             gen_model[t.r],
+             attempt
+             ));
+      if (h.tag.escalated != (attempt >= thr))
+        fail($sformatf("entry %0d attempt %0d escalated %0d", t.r, attempt, h.tag.escalated));
+      if (attempt == 0) begin
+        if (t0 - miss_cyc[t.r] > req_latency_max) req_latency_max = t0 - miss_cyc[t.r];
+      end else begin
+        int d;
+        int w;
+        d = t0 - nack_cyc[t.r];
+        w = window(base, attempt, thr);
+        if (d < 2) fail($sformatf("entry %0d retried %0d cycles after its Nack", t.r, d));
+        if (check_delay && d > w + delay_slack)
+          fail($sformatf("entry %0d attempt %0d waited %0d, window %0d", t.r, attempt, d, w));
+        if (!delay_max.exists(w) || d > delay_max[w]) delay_max[w] = d;
+      end
+
+      // faults while the entry waits for this answer: each must be reported and ignored
+      for (int f = 0; f < t.faults; f++) begin
+        int kind;
+        fab_hdr_t bad;
+        kind = urand(0, 5);
+        case (kind)
+          0: begin
+            bad = answer_hdr(MSG_DATA, t.r, h.tag.gen + 4'd5, h.tag.attempt, t.addr, GRANT_E);
+            expect_err(t.addr, MSG_DATA, syn_bit(SYN_STALE_TAG));
+            send_dat(bad, rand_line(), 1'b0, 0);
+          end
+          1: begin
+            bad = answer_hdr(MSG_NACK, t.r, h.tag.gen, h.tag.attempt + 1'b1, t.addr, GRANT_NONE);
+            expect_err(t.addr, MSG_NACK, syn_bit(SYN_STALE_TAG));
+            send_rsp(bad, 0);
+          end
+          2: begin
+            line_addr_t other;
+            other = t.addr ^ line_addr_t'(40'h1_0000_0000);
+            bad   = answer_hdr(MSG_DATA, t.r, h.tag.gen, h.tag.attempt, other, GRANT_S);
+            expect_err(other, MSG_DATA, syn_bit(SYN_ADDR_MISMATCH));
+            send_dat(bad, rand_line(), 1'b0, 0);
+          end
+          3: begin
+            msg_type_e mt;
+            mt  = (t.ty == MSG_UPG) ? MSG_WBACK : MSG_GRANTX;
+            bad = answer_hdr(mt, t.r, h.tag.gen, h.tag.attempt, t.addr, GRANT_NONE);
+            expect_err(t.addr, mt, syn_bit(SYN_UNEXPECTED));
+            send_rsp(bad, 0);
+          end
+          4: begin
+            grant_e g;
+            g   = (t.ty == MSG_GETS) ? GRANT_M : GRANT_S;
+            bad = answer_hdr(MSG_DATA, t.r, h.tag.gen, h.tag.attempt, t.addr, g);
+            expect_err(t.addr, MSG_DATA, syn_bit(SYN_UNEXPECTED));
+            send_dat(bad, rand_line(), 1'b0, 0);
+          end
+          default: begin
+            int spare;
+            line_addr_t other;
+            spare = urand(SPARE_FIRST, NUM_RAC - 1);
+            other = t.addr ^ line_addr_t'(40'h2_0000_0000);
+            bad   = answer_hdr(MSG_NACK, spare, '0, '0, other, GRANT_NONE);
+            expect_err(other, MSG_NACK, syn_bit(SYN_NO_ENTRY));
+            send_rsp(bad, 0);
+          end
+        endcase
+        wait_cycles(urand(1, 3));
+      end
+
+      while (merged != t.readers.size() - t.late_merge) @(posedge clk);
+      if (attempt < t.nacks) begin
+        send_rsp(answer_hdr(MSG_NACK, t.r, h.tag.gen, h.tag.attempt, t.addr, GRANT_NONE), urand(
+                 1, 20));
+        attempt++;
+        continue;
+      end
+      break;
+    end
+
+    // the answer
+    poison = (urand(1, 8) == 1);
+    data = rand_line();
+    has_data = 1'b1;
+    case (t.ty)
+      MSG_GETS: grant = (t.readers.size() == 0 && urand(0, 1)) ? GRANT_E : GRANT_S;
+      MSG_GETX: grant = urand(0, 1) ? GRANT_M : GRANT_E;
+      default: begin
+        grant = urand(0, 1) ? GRANT_M : GRANT_E;
+        has_data = (urand(0, 2) == 0);
+        if (!has_data) grant = GRANT_E;
+      end
+    endcase
+    if (t.readers.size() > 0 && t.ty == MSG_GETS && urand(0, 1)) grant = GRANT_E;
+
+    exp_rsp[t.r].valid = 1;
+    exp_rsp[t.r].op = owner_rsp(t.ty, grant, has_data, t.readers.size());
+    exp_rsp[t.r].addr = t.addr;
+    exp_rsp[t.r].data = data;
+    exp_rsp[t.r].poison = has_data && poison;
+    exp_rsp[t.r].check_data = has_data;
+    exp_rsp[t.r].owner = t.r;
+    foreach (t.readers[i]) begin
+      exp_rsp[t.readers[i]].valid = 1;
+      exp_rsp[t.readers[i]].op = RSP_DATAS;
+      exp_rsp[t.readers[i]].addr = t.addr;
+      exp_rsp[t.readers[i]].data = data;
+      exp_rsp[t.readers[i]].poison = poison;
+      exp_rsp[t.readers[i]].check_data = 1;
+      exp_rsp[t.readers[i]].owner = t.r;
+    end
+
+    if (has_data) begin
+      send_dat(answer_hdr(MSG_DATA, t.r, h.tag.gen, h.tag.attempt, t.addr, grant), data, poison,
+               urand(1, 20));
+    end else begin
+      send_rsp(answer_hdr(MSG_GRANTX, t.r, h.tag.gen, h.tag.attempt, t.addr, GRANT_NONE), urand(
+               1, 20));
+    end
+
+    // readers whose merge is still in the bank pipeline when the data lands
+    if (t.late_merge > 0) begin
+      while (dat_cyc[t.r] < t0) @(posedge clk);
+      for (int i = t.readers.size() - t.late_merge; i < t.readers.size(); i++) begin
+        bank_evt_t m;
+        m = blank_evt(EVT_MERGE);
+        m.trk = trk_idx_t'(t.readers[i]);
+        m.owner = trk_idx_t'(t.r);
+        m.addr = t.addr;
+        push_evt(b, m);
+      end
+    end
+
+    // a duplicate of the answer is a second answer to one attempt
+    if (t.dup) begin
+      wait_cycles(urand(0, 3));
+      if (has_data) begin
+        expect_err(t.addr, MSG_DATA, syn_bit(SYN_UNEXPECTED) | syn_bit(SYN_NO_ENTRY) | syn_bit(
+                   SYN_STALE_TAG));
+        send_dat(answer_hdr(MSG_DATA, t.r, h.tag.gen, h.tag.attempt, t.addr, grant), data, poison,
+                 0);
+      end else begin
+        expect_err(t.addr, MSG_GRANTX, syn_bit(SYN_UNEXPECTED) | syn_bit(SYN_NO_ENTRY) | syn_bit(
+                   SYN_STALE_TAG));
+        send_rsp(answer_hdr(MSG_GRANTX, t.r, h.tag.gen, h.tag.attempt, t.addr, GRANT_NONE), 0);
+      end
+    end
+
+    // bank: the fill pass, then its installation
+    t0 = cyc;
+    while (!(fill_seen[t.r].size() > 0 || cyc > t0 + 20000)) @(posedge clk);
+    if (fill_seen[t.r].size() == 0) begin
+      fail($sformatf("entry %0d never offered its fill", t.r));
+      return;
+    end
+    begin
+      pass_t p;
+      core_vec_t cores;
+      p = fill_seen[t.r].pop_front();
+      cores = '0;
+      cores[t.r/8] = 1'b1;
+      foreach (t.readers[i]) cores[t.readers[i]/8] = 1'b1;
+      if (p.kind != PASS_FILL || p.addr != t.addr || p.trk != trk_idx_t'(t.r) ||
+          p.rac != rac_idx_t'(t.r))
+        fail($sformatf("entry %0d fill pass names the wrong line or entry", t.r));
+      if (p.op != pass_op(t.ty) || p.grant != grant || p.has_data != has_data)
+        fail($sformatf("entry %0d fill pass op, grant or has_data wrong", t.r));
+      if (p.cores != cores)
+        fail($sformatf("entry %0d fill pass cores %b, expected %b", t.r, p.cores, cores));
+      if (has_data && (p.data != data || p.poison != poison))
+        fail($sformatf("entry %0d fill pass data or poison wrong", t.r));
+      if (t.victim && fill_cyc[t.r] <= t.victim_delay + miss_cyc[t.r])
+        fail($sformatf("entry %0d filled before its victim was out", t.r));
+    end
+    wait_cycles(urand(2, 8));
+    if (ub_seen[t.r].size() != 0) fail($sformatf("entry %0d sent Unblock before FILL_DONE", t.r));
+    e = blank_evt(EVT_FILL_DONE);
+    e.trk = trk_idx_t'(t.r);
+    e.rac = rac_idx_t'(t.r);
+    e.addr = t.addr;
+    fill_done_cyc[t.r] = cyc;
+    push_evt(b, e);
+
+    // requester side: Unblock and every reader served
+    t0 = cyc;
+    while (!(ub_seen[t.r].size() > 0 || cyc > t0 + 20000)) @(posedge clk);
+    if (ub_seen[t.r].size() == 0) begin
+      fail($sformatf("entry %0d sent no Unblock", t.r));
+      return;
+    end
+    h = ub_seen[t.r].pop_front();
+    if (h.addr != t.addr || h.tag.gen != gen_model[t.r] || h.tag.attempt != ATTEMPT_W'(attempt) ||
+        h.tag.entry != rac_idx_t'(t.r) || h.dst != HOME_NODE)
+      fail($sformatf("entry %0d Unblock tag wrong", t.r));
+    while (exp_rsp[t.r].valid && cyc <= t0 + 20000) @(posedge clk);
+    foreach (t.readers[i]) begin
+      while (exp_rsp[t.readers[i]].valid && cyc <= t0 + 20000) @(posedge clk);
+    end
+    if (exp_rsp[t.r].valid) fail($sformatf("entry %0d owner never served", t.r));
+    foreach (t.readers[i]) begin
+      if (exp_rsp[t.readers[i]].valid) fail($sformatf("reader %0d never served", t.readers[i]));
+    end
+    if (dat_cyc[t.r] >= 0 && rsp_wr_cyc[t.r] - dat_cyc[t.r] < dat_latency_min && has_data)
+      dat_latency_min = rsp_wr_cyc[t.r] - dat_cyc[t.r];
+
+    // a late duplicate finds the entry free
+    wait_cycles(4);
+    foreach (t.readers[i]) trk_busy[t.readers[i]] = 0;
+    trk_busy[t.r] = 0;
+    txn_done++;
+  endtask
+
+  function automatic txn_t plain(input int r, input msg_type_e ty, input line_addr_t addr);
+    txn_t t;
+    t.r = r;
+    t.ty = ty;
+    t.addr = addr;
+    t.victim = 0;
+    t.victim_delay = 0;
+    t.readers = {};
+    t.nacks = 0;
+    t.faults = 0;
+    t.dup = 0;
+    t.late_merge = 0;
+    t.skip_miss = 0;
+    plain = t;
+  endfunction
+
+  function automatic line_addr_t rand_addr();
+    line_addr_t a;
+    a = {$urandom, $urandom};
+    rand_addr = a;
+  endfunction
+
+  task automatic wait_idle();
+    int t0;
+    t0 = cyc;
+    while (!(rsp_q.size() == 0 && dat_q.size() == 0 || cyc > t0 + 20000)) @(posedge clk);
+    wait_cycles(40);
+  endtask
+
+  task automatic reset_dut();
+    rst_n = 1'b0;
+    wait_cycles(3);
+    rst_n = 1'b1;
+    for (int r = 0; r < NUM_RAC; r++) begin
+      gen_model[r] = '0;
+      nack_cyc[r] = -1;
+      dat_cyc[r] = -1;
+      fill_cyc[r] = -1;
+      fill_done_cyc[r] = -1;
+    end
+  endtask
+
+  // directed: entry free after its Unblock answers NO_ENTRY
+  task automatic probe_free(input int r, input line_addr_t addr);
+    expect_err(addr, MSG_DATA, syn_bit(SYN_NO_ENTRY));
+    send_dat(answer_hdr(MSG_DATA, r, gen_model[r], '0, addr, GRANT_S), rand_line(), 1'b0, 0);
+    wait_cycles(4);
+  endtask
+
+  task automatic storm(input int r, input msg_type_e ty, input int nacks);
+    txn_t s;
+    s = plain(r, ty, rand_addr());
+    s.nacks = nacks;
+    run_txn(s);
+  endtask
+
+  // random misses, one at a time per worker, many workers at once
+  task automatic worker(input int id);
+    for (int n = 0; n < RANDOM_PER_WORKER; n++) begin
+      txn_t s;
+      int   r;
+      int   nr;
+      int   tries;
+      do begin
+        r = urand(0, SPARE_FIRST - 1);
+        if (trk_busy[r]) wait_cycles(1);
+      end while (trk_busy[r]);
+      trk_busy[r] = 1;
+      s = plain(r, MSG_GETS, rand_addr());
+      case (urand(
+          0, 3
+      ))
+        0: s.ty = MSG_GETX;
+        1: s.ty = MSG_UPG;
+        default: s.ty = MSG_GETS;
+      endcase
+      s.victim = (s.ty != MSG_UPG) && urand(0, 1);
+      s.victim_delay = urand(0, 60);
+      s.nacks = (urand(0, 3) == 0) ? urand(1, 5) : 0;
+      s.faults = (urand(0, 9) == 0) ? 1 : 0;
+      s.dup = (urand(0, 19) == 0);
+      if (s.ty == MSG_GETS) begin
+        nr = urand(0, 2);
+        for (int i = 0; i < nr; i++) begin
+          int rd;
+          tries = 0;
+          do begin
+            rd = urand(0, SPARE_FIRST - 1);
+            tries++;
+          end while (trk_busy[rd] && tries < 40);
+          if (!trk_busy[rd]) begin
+            trk_busy[rd] = 1;
+            s.readers.push_back(rd);
+          end
+        end
+      end
+      run_txn(s);
+      wait_cycles(urand(0, 4) + id % 2);
+    end
+  endtask
+
+  initial begin
+    int   seed;
+    txn_t t;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    for (int i = 0; i < NUM_TRK; i++) begin
+      exp_rsp[i].valid = 0;
+      got_rsp[i] = 0;
+      trk_busy[i] = 0;
+    end
+    cfg.cluster_id = CLUSTER;
+    cfg.epoch = EPOCH;
+    cfg.backoff_base = 8'd8;
+    cfg.esc_threshold = 4'd4;
+    cfg.ecc_inject_valid = 1'b0;
+    cfg.ecc_inject_bits = '0;
+    reset_dut();
+
+    // idle: nothing moves
+    wait_cycles(10);
+    if (req_out.valid || rsp_out.valid || err.valid || wake.rac_filling != '0)
+      fail("outputs active with no traffic");
+
+    // GetS with no victim, no readers: request straight from the event
+    t = plain(5, MSG_GETS, 40'h12_3456_7890);
+    run_txn(t);
+    if (req_latency_max != 0)
+      fail($sformatf("request left %0d cycles after its event", req_latency_max));
+    $display("read miss: request in the event cycle, first write %0d cycles after the data",
+             dat_latency_min);
+    probe_free(5, t.addr);
+
+    // GetX whose victim leaves after the data: no fill before EVICT_DONE
+    t = plain(9, MSG_GETX, 40'h00_0bad_cafe);
+    t.victim = 1;
+    t.victim_delay = 120;
+    t.dup = 1;
+    run_txn(t);
+
+    // Upg answered by GrantX, then an Upg answered by Data
+    for (int k = 0; k < 6; k++) begin
+      t = plain(12, MSG_UPG, rand_addr());
+      run_txn(t);
+    end
+
+    // merged readers, one of them in the same cycle window as the data
+    t = plain(17, MSG_GETS, 40'h77_0000_1000);
+    t.readers = {2, 30, 45, 63};
+    t.late_merge = 1;
+    t.victim = 1;
+    t.victim_delay = 3;
+    run_txn(t);
+    probe_free(17, t.addr);
+
+    // every fault class while an entry waits
+    t = plain(20, MSG_GETS, 40'h55_5555_5555);
+    t.faults = 12;
+    t.nacks = 2;
+    run_txn(t);
+    t = plain(21, MSG_UPG, 40'h44_4444_4440);
+    t.faults = 8;
+    run_txn(t);
+    wait_idle();
+
+    // Data and Nack for one attempt in one cycle: the Data wins
+    begin
+      fab_hdr_t h;
+      line_t d;
+      t = plain(22, MSG_GETX, 40'h33_3333_3330);
+      gen_model[22] = gen_model[22] + 1'b1;
+      fill_cyc[22] = -1;
+      fill_done_cyc[22] = -1;
+      begin
+        bank_evt_t e;
+        e = blank_evt(EVT_MISS);
+        e.trk = 22;
+        e.addr = t.addr;
+        e.msg_type = MSG_GETX;
+        push_evt(addr_bank(t.addr), e);
+      end
+      while (req_seen[22].size() == 0) @(posedge clk);
+      h = req_seen[22].pop_front();
+      void'(req_cyc[22].pop_front());
+      d = rand_line();
+      exp_rsp[22].valid = 1;
+      exp_rsp[22].op = RSP_DATAM;
+      exp_rsp[22].addr = t.addr;
+      exp_rsp[22].data = d;
+      exp_rsp[22].poison = 0;
+      exp_rsp[22].check_data = 1;
+      exp_rsp[22].owner = 22;
+      expect_err(t.addr, MSG_NACK, syn_bit(SYN_UNEXPECTED));
+      send_dat(answer_hdr(MSG_DATA, 22, h.tag.gen, h.tag.attempt, t.addr, GRANT_M), d, 1'b0, 3);
+      send_rsp(answer_hdr(MSG_NACK, 22, h.tag.gen, h.tag.attempt, t.addr, GRANT_NONE), 3);
+      while (fill_seen[22].size() == 0) @(posedge clk);
+      void'(fill_seen[22].pop_front());
+      begin
+        bank_evt_t e;
+        e = blank_evt(EVT_FILL_DONE);
+        e.trk = 22;
+        e.rac = 22;
+        e.addr = t.addr;
+        fill_done_cyc[22] = cyc;
+        push_evt(addr_bank(t.addr), e);
+      end
+      while (ub_seen[22].size() == 0) @(posedge clk);
+      void'(ub_seen[22].pop_front());
+      while (exp_rsp[22].valid) @(posedge clk);
+    end
+    wait_idle();
+
+    // Unblock held back, and the entry reused meanwhile: the new request waits for it
+    ub_ready_pct = 0;
+    fork
+      begin
+        t = plain(30, MSG_GETS, 40'h01_0101_0100);
+        run_txn(t);
+      end
+      begin
+        bank_evt_t e;
+        while (fill_done_cyc[30] < 0 || exp_rsp[30].valid) @(posedge clk);
+        wait_cycles(6);
+        e = blank_evt(EVT_MISS);
+        e.trk = 30;
+        e.addr = 40'h02_0202_0200;
+        e.msg_type = MSG_GETX;
+        push_evt(addr_bank(e.addr), e);
+        wait_cycles(30);
+        if (req_seen[30].size() != 0) fail("new request overtook the held Unblock");
+        ub_ready_pct = 100;
+      end
+    join
+    t = plain(30, MSG_GETX, 40'h02_0202_0200);
+    t.skip_miss = 1;
+    run_txn(t);
+    wait_idle();
+
+    // Nack storm with growth up to the cap: base 64, no escalation
+    reset_dut();
+    cfg.backoff_base = 8'd64;
+    cfg.esc_threshold = 4'd15;
+    check_delay = 1'b1;
+    delay_slack = 1 + 4;
+    delay_max.delete();
+    fork
+      storm(1, MSG_GETX, 12);
+      storm(9, MSG_GETX, 12);
+      storm(17, MSG_GETX, 12);
+      storm(25, MSG_GETX, 12);
+    join
+    foreach (delay_max[w]) $display("backoff window %0d: longest wait %0d", w, delay_max[w]);
+    if (!delay_max.exists(BACKOFF_CAP)) fail("no retry used the capped window");
+    else if (delay_max[BACKOFF_CAP] <= 128) fail("capped window never went past 128");
+    if (delay_max.exists(512)) fail("window went past the cap");
+
+    // all eight cores Nacked: escalation at the threshold, then the base window
+    cfg.backoff_base = 8'd16;
+    cfg.esc_threshold = 4'd3;
+    delay_slack = 1 + 8;
+    delay_max.delete();
+    fork
+      storm(2, MSG_GETS, 9);
+      storm(10, MSG_GETS, 9);
+      storm(18, MSG_GETS, 9);
+      storm(26, MSG_GETS, 9);
+      storm(34, MSG_GETS, 9);
+      storm(42, MSG_GETS, 9);
+      storm(50, MSG_GETS, 9);
+      storm(58, MSG_GETS, 9);
+    join
+    foreach (delay_max[w]) $display("escalation, window %0d: longest wait %0d", w, delay_max[w]);
+    if (delay_max.exists(64) || delay_max.exists(128)) fail("escalated entry kept doubling");
+    check_delay = 1'b0;
+    wait_idle();
+
+    // random traffic with backpressure everywhere and faults
+    cfg.backoff_base = 8'd4;
+    cfg.esc_threshold = 4'd4;
+    req_ready_pct = 70;
+    ub_ready_pct = 60;
+    fill_ready_pct = 75;
+    rsv_grant_pct = 70;
+    fork
+      worker(0);
+      worker(1);
+      worker(2);
+      worker(3);
+      worker(4);
+      worker(5);
+      worker(6);
+      worker(7);
+      worker(8);
+      worker(9);
+      worker(10);
+      worker(11);
+      begin
+        for (int n = 0; n < 20; n++) begin
+          wait_cycles(300);
+          core_stall = (n % 2 == 0) ? NUM_CORES'($urandom) : '0;
+        end
+      end
+    join
+    core_stall = '0;
+    wait_idle();
+
+    if (exp_err.size() != 0) fail($sformatf("%0d faults were never reported", exp_err.size()));
+    for (int i = 0; i < NUM_TRK; i++) begin
+      if (exp_rsp[i].valid) fail($sformatf("tracker %0d still waits for a response", i));
+    end
+    if (req_out.valid || rsp_out.valid || wake.rac_filling != '0) fail("RAC not idle at the end");
+
+    // reset in mid-traffic: everything in flight is forgotten
+    begin
+      bank_evt_t e;
+      e = blank_evt(EVT_MISS);
+      e.trk = 40;
+      e.addr = 40'h66_0000_0000;
+      e.msg_type = MSG_GETS;
+      push_evt(addr_bank(e.addr), e);
+      while (req_seen[40].size() == 0) @(posedge clk);
+      void'(req_seen[40].pop_front());
+      void'(req_cyc[40].pop_front());
+      reset_dut();
+      if (req_out.valid || rsp_out.valid || wake.rac_filling != '0) fail("state left after reset");
+      probe_free(40, e.addr);
+      wait_idle();
+    end
+
+    $display("transactions %0d, requests %0d, responses %0d, errors reported %0d", txn_done,
+             req_count, rsp_count, err_count);
+    if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
+    $display("PASS");
+    $finish;
+  end
+
+  initial begin
+    while (cyc <= TIMEOUT) @(posedge clk);
+    $fatal(1, "FAIL: timeout");
+  end
+
+endmodule

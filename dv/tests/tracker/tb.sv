@@ -1,0 +1,1674 @@
+module tb;
+  import bd_pkg::*;
+
+  localparam int WAYS = 2;
+  localparam int POOL = 12;
+  localparam int WBB_SIZE = 3;
+  localparam int GRANT_BOUND = 6000;
+  localparam int SET_KEYS = NUM_BANKS << SET_W;
+
+  typedef enum int {
+    L1_I,
+    L1_S,
+    L1_E,
+    L1_M
+  } l1_state_e;
+
+  typedef struct {
+    bit valid;
+    bit busy;
+    line_addr_t addr;
+    cl_state_e state;
+    core_vec_t sharers;
+    bit excl;
+  } dir_way_t;
+
+  typedef struct {
+    bit active;
+    core_req_op_e op;
+    line_addr_t addr;
+    longint issued;
+    bit granted;
+    bit acked;
+  } request_t;
+
+  typedef struct {
+    longint due;
+    int kind;
+    int core;
+    int trk;
+    core_rsp_op_e rsp;
+    srsp_line_t msg;
+  } action_t;
+
+  typedef struct {
+    bit main;
+    line_addr_t addr;
+    bit victim;
+    line_addr_t victim_addr;
+    bit wait_merge;
+    core_vec_t pending;
+    core_vec_t snooped;
+    bit has_data;
+    line_t data;
+    bit poison;
+  } lock_t;
+
+  typedef struct {
+    bit active;
+    line_addr_t addr;
+    msg_type_e msg;
+    bit victim_out;
+    bit data_in;
+    longint data_at;
+    longint data_due;
+    bit fill_queued;
+    bit lost_race;
+    way_t way;
+    int readers[$];
+  } rac_t;
+
+  typedef enum int {
+    FWD_IDLE,
+    FWD_QUEUED,
+    FWD_WAIT,
+    FWD_RECALL,
+    FWD_DONE_QUEUED
+  } fwd_phase_e;
+
+  typedef struct {
+    fwd_phase_e phase;
+    line_addr_t addr;
+    msg_type_e kind;
+    longint due;
+  } fwd_t;
+
+  typedef struct {
+    line_addr_t addr;
+    longint retire;
+  } wbb_t;
+
+  typedef struct {
+    syndrome_e syndrome;
+    core_t core;
+    line_addr_t addr;
+  } err_expect_t;
+
+  localparam int ACT_INSTALL = 0;
+  localparam int ACT_SRSP = 1;
+
+  // clock and reset
+  logic   clk;
+  logic   rst_n;
+  longint cycle;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  // design under test
+  bd_trk_alloc_if alloc ();
+  bd_lookup_if lookup[NUM_BANKS] ();
+  bd_evt_if evt[NUM_BANKS] ();
+  bd_pass_if done[NUM_BANKS] ();
+  bd_pass_if replay[NUM_BANKS] ();
+  bd_snp_if snp[NUM_CORES] ();
+  bd_srsp_if srsp[NUM_CORES] ();
+  bd_wake_if wake ();
+  bd_err_if err ();
+
+  bd_tracker dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .alloc(alloc.trk),
+      .lookup(lookup),
+      .evt(evt),
+      .done(done),
+      .replay(replay),
+      .snp(snp),
+      .srsp(srsp),
+      .wake(wake.trk),
+      .err(err.src)
+  );
+
+  // flat copies of the interface arrays
+  logic [NUM_BANKS-1:0] lk_hit;
+  trk_idx_t lk_owner[NUM_BANKS];
+  logic [NUM_BANKS-1:0] lk_remote;
+  logic [NUM_BANKS-1:0] lk_mergeable;
+  logic [NUM_BANKS-1:0] done_valid;
+  pass_t done_pass[NUM_BANKS];
+  logic [NUM_BANKS-1:0] replay_valid;
+  pass_t replay_pass[NUM_BANKS];
+  logic [NUM_CORES-1:0] snp_valid;
+  snoop_t snp_msg[NUM_CORES];
+  logic [NUM_CORES-1:0] srsp_ready;
+
+  logic [NUM_BANKS-1:0] lk_valid_d;
+  line_addr_t lk_addr_d[NUM_BANKS];
+  logic [NUM_BANKS-1:0] evt_valid_d;
+  bank_evt_t evt_d[NUM_BANKS];
+  logic [NUM_BANKS-1:0] done_ready_d;
+  logic [NUM_BANKS-1:0] replay_ready_d;
+  logic [NUM_CORES-1:0] snp_ready_d;
+  logic [NUM_CORES-1:0] srsp_valid_d;
+  srsp_line_t srsp_d[NUM_CORES];
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_io
+    assign lookup[b].valid = lk_valid_d[b];
+    assign lookup[b].addr = lk_addr_d[b];
+    assign lk_hit[b] = lookup[b].trk_hit;
+    assign lk_owner[b] = lookup[b].trk_owner;
+    assign lk_remote[b] = lookup[b].trk_remote;
+    assign lk_mergeable[b] = lookup[b].trk_mergeable;
+    assign evt[b].valid = evt_valid_d[b];
+    assign evt[b].evt = evt_d[b];
+    assign done_valid[b] = done[b].valid;
+    assign done_pass[b] = done[b].pass;
+    assign done[b].ready = done_ready_d[b];
+    assign replay_valid[b] = replay[b].valid;
+    assign replay_pass[b] = replay[b].pass;
+    assign replay[b].ready = replay_ready_d[b];
+  end
+
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_core_io
+    assign snp_valid[c] = snp[c].valid;
+    assign snp_msg[c] = snp[c].snp;
+    assign snp[c].ready = snp_ready_d[c];
+    assign srsp[c].valid = srsp_valid_d[c];
+    assign srsp[c].srsp = srsp_d[c];
+    assign srsp_ready[c] = srsp[c].ready;
+  end
+
+  // testbench state
+  int unsigned rng;
+  dir_way_t dir[SET_KEYS][WAYS];
+  l1_state_e l1[NUM_CORES][POOL];
+  line_t l1_data[NUM_CORES][POOL];
+  line_addr_t pool[POOL];
+  int pool_size;
+  request_t req[NUM_TRK];
+  lock_t lock[NUM_TRK];
+  longint lock_since[NUM_TRK];
+  rac_t rac[NUM_TRK];
+  fwd_t fwd[NUM_FWD];
+  wbb_t wbb[$];
+  line_addr_t wbb_retire_queue[$];
+  action_t actions[$];
+  srsp_line_t srsp_queue[NUM_CORES][$];
+  pass_t tb_queue[NUM_BANKS][$];
+  int alloc_queue[NUM_CORES][$];
+  logic [NUM_CORES-1:0] alloc_valid_d;
+  core_req_t [NUM_CORES-1:0] alloc_req_d;
+  pass_t p1[NUM_BANKS];
+  logic [NUM_BANKS-1:0] p1_valid;
+  pass_t p2[NUM_BANKS];
+  logic [NUM_BANKS-1:0] p2_valid;
+  logic [NUM_BANKS-1:0] p2_hit;
+  trk_idx_t p2_owner[NUM_BANKS];
+  logic [NUM_BANKS-1:0] p2_remote;
+  logic [NUM_BANKS-1:0] p2_mergeable;
+  int sel[NUM_BANKS];
+  err_expect_t err_expect[$];
+  int errors_seen;
+  int checks;
+  int grants;
+  int snoops_done;
+  int evicts;
+  int merges;
+  int waits;
+  int fwd_waits;
+  int fwd_wakes;
+  int replays;
+
+  // knobs for directed cases
+  bit trace;
+  bit issue_random;
+  bit fwd_random;
+  bit garbage_random;
+  bit drop_random;
+  int ack_delay_max;
+  int snoop_delay_max;
+  bit hold_ack[NUM_CORES];
+  bit hold_snoop[NUM_CORES];
+  int grant_order[$];
+  int wake_order[$];
+  int replay_count[NUM_TRK];
+
+  // checks
+  task automatic fail(input string text);
+    $display("tb: FAIL at cycle %0d: %s", cycle, text);
+    for (int t = 0; t < NUM_TRK; t++) begin
+      if (req[t].active)
+        $display(
+            "tb:   entry %0d %s line %h state %s granted %0d rac %0d data %0d/%0d/%0d out %0d",
+            t,
+            req[t].op.name(),
+            req[t].addr,
+            dut.entries[t].state.name(),
+            req[t].granted,
+            rac[t].active,
+            rac[t].data_in,
+            rac[t].data_due,
+            fwd_busy(
+                rac[t].addr
+            ),
+            rac[t].victim_out
+        );
+    end
+    for (int f = 0; f < NUM_FWD; f++) begin
+      if (fwd[f].phase != FWD_IDLE)
+        $display("tb:   forward %0d %s line %h", f, fwd[f].phase.name(), fwd[f].addr);
+    end
+    $fatal(1, "tracker test failed");
+  endtask
+
+  task automatic check(input bit condition, input string text);
+    checks++;
+    if (!condition) fail(text);
+  endtask
+
+  function automatic int unsigned rand32();
+    rng ^= rng << 13;
+    rng ^= rng >> 17;
+    rng ^= rng << 5;
+    return rng;
+  endfunction
+
+  function automatic int urand(input int low, input int high);
+    return low + int'(rand32() % (high - low + 1));
+  endfunction
+
+  function automatic line_t rand_line();
+    line_t line;
+    for (int i = 0; i < LINE_W / 32; i++) line[i*32+:32] = rand32();
+    return line;
+  endfunction
+
+  function automatic int pool_index(input line_addr_t addr);
+    for (int i = 0; i < pool_size; i++) if (pool[i] == addr) return i;
+    return -1;
+  endfunction
+
+  function automatic int set_key(input line_addr_t addr);
+    return int'({addr_bank(addr), addr_set(addr)});
+  endfunction
+
+  function automatic int find_way(input line_addr_t addr);
+    int key = set_key(addr);
+    for (int w = 0; w < WAYS; w++) if (dir[key][w].valid && dir[key][w].addr == addr) return w;
+    return -1;
+  endfunction
+
+  function automatic bit wbb_has(input line_addr_t addr);
+    foreach (wbb[i]) if (wbb[i].addr == addr) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic int fwd_lock(input line_addr_t addr);
+    for (int f = 0; f < NUM_FWD; f++) begin
+      if ((fwd[f].phase == FWD_RECALL || fwd[f].phase == FWD_DONE_QUEUED) && fwd[f].addr == addr)
+        return f;
+    end
+    return -1;
+  endfunction
+
+  function automatic bit fwd_busy(input line_addr_t addr);
+    for (int f = 0; f < NUM_FWD; f++)
+    if (fwd[f].phase != FWD_IDLE && fwd[f].addr == addr) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // an invalidation reaching an upgrade at the home turns its answer into data
+  task automatic upgrades_lose(input line_addr_t addr);
+    for (int t = 0; t < NUM_TRK; t++) begin
+      if (rac[t].active && rac[t].msg == MSG_UPG && rac[t].addr == addr) rac[t].lost_race = 1'b1;
+    end
+  endtask
+
+  function automatic core_t trk_core(input int t);
+    return core_t'(t >> TXN_ID_W);
+  endfunction
+
+  // the reference lock model: one transaction owns a line, a merged group shares it
+  function automatic int other_holder(input int t, input line_addr_t addr);
+    for (int u = 0; u < NUM_TRK; u++) begin
+      if (u == t) continue;
+      if (lock[u].main && lock[u].addr == addr) return u;
+      if (lock[u].victim && lock[u].victim_addr == addr) return u;
+    end
+    return -1;
+  endfunction
+
+  task automatic take_lock(input int t, input line_addr_t addr, input string what);
+    int other = other_holder(t, addr);
+    check(other < 0, $sformatf(
+          "%s for entry %0d on line %h while entry %0d holds it", what, t, addr, other));
+    if (!lock[t].main) lock_since[t] = cycle;
+    lock[t].main = 1'b1;
+    lock[t].addr = addr;
+  endtask
+
+  task automatic schedule(input action_t action);
+    actions.push_back(action);
+  endtask
+
+  task automatic schedule_install(input int t, input core_rsp_op_e rsp, input int delay);
+    action_t a;
+    a.due  = cycle + delay;
+    a.kind = ACT_INSTALL;
+    a.core = trk_core(t);
+    a.trk  = t;
+    a.rsp  = rsp;
+    schedule(a);
+  endtask
+
+  task automatic schedule_srsp(input int core, input srsp_line_t msg, input int delay);
+    action_t a;
+    a.due  = cycle + delay;
+    a.kind = ACT_SRSP;
+    a.core = core;
+    a.msg  = msg;
+    schedule(a);
+  endtask
+
+  task automatic expect_error(input syndrome_e syndrome, input int core, input line_addr_t addr);
+    err_expect_t x;
+    x.syndrome = syndrome;
+    x.core = core_t'(core);
+    x.addr = addr;
+    err_expect.push_back(x);
+  endtask
+
+  // bank stand-in: decode of a request or a repeated decode after snoops
+  function automatic bank_evt_t new_event(input evt_kind_e kind, input pass_t pass);
+    bank_evt_t e = '0;
+    e.kind = kind;
+    e.addr = pass.addr;
+    e.trk  = pass.trk;
+    e.rac  = rac_idx_t'(pass.trk);
+    return e;
+  endfunction
+
+  task automatic grant_line(input int t, input core_rsp_op_e rsp, output bank_evt_t e,
+                            input pass_t pass);
+    e = new_event(EVT_GRANT, pass);
+    take_lock(t, pass.addr, "grant");
+    grant_order.push_back(t);
+    grants++;
+    schedule_install(t, rsp, urand(2, 9));
+  endtask
+
+  task automatic decode_request(input int b, input pass_t pass, input bit own_lock,
+                                output bank_evt_t e);
+    int t = int'(pass.trk);
+    core_t core = trk_core(t);
+    core_vec_t me = core_vec_t'(1) << core;
+    line_addr_t addr = pass.addr;
+    int key = set_key(addr);
+    int w = find_way(addr);
+    int f = fwd_lock(addr);
+    bit held = !own_lock && ((p2_hit[b] && int'(p2_owner[b]) != t) || f >= 0);
+    core_req_op_e op = pass.op;
+
+    if (!own_lock && wbb_has(addr)) begin
+      e = new_event(EVT_WAIT, pass);
+      e.owner = pass.trk;
+      waits++;
+      return;
+    end
+    if (!own_lock && op == REQ_RDS && p2_hit[b] && int'(p2_owner[b]) != t && p2_mergeable[b]) begin
+      int owner = int'(p2_owner[b]);
+      // the lookup is a cycle older than the decode, so data may have just arrived
+      check(
+          rac[owner].active && rac[owner].msg == MSG_GETS &&
+                (!rac[owner].data_in || cycle - rac[owner].data_at <= 2) &&
+                req[owner].op == REQ_RDS,
+          $sformatf(
+          "merge of %0d onto %0d that cannot take it: active %0d msg %s data %0d at %0d op %s",
+          t,
+          owner,
+          rac[owner].active,
+          rac[owner].msg.name(),
+          rac[owner].data_in,
+          rac[owner].data_at,
+          req[owner].op.name()
+          ));
+      e = new_event(EVT_MERGE, pass);
+      e.owner = p2_owner[b];
+      rac[owner].readers.push_back(t);
+      lock[t].wait_merge = 1'b1;
+      merges++;
+      return;
+    end
+    if (held) begin
+      e = new_event(EVT_WAIT, pass);
+      if (p2_hit[b] && int'(p2_owner[b]) != t) e.owner = p2_owner[b];
+      else begin
+        e.owner = trk_idx_t'(f);
+        e.owner_is_fwd = 1'b1;
+      end
+      waits++;
+      return;
+    end
+
+    // a request that meets an upgrade from a core that lost its copy is treated as RdX
+    if (op == REQ_UPG && (w < 0 || !dir[key][w].sharers[core])) op = REQ_RDX;
+
+    if (w >= 0 && op == REQ_RDS) begin
+      if (dir[key][w].excl && dir[key][w].sharers != me && dir[key][w].sharers != '0) begin
+        e = new_event(EVT_SNOOP, pass);
+        e.snp_op = SNP_SHARED;
+        e.cores = dir[key][w].sharers & ~me;
+        take_lock(t, addr, "snoop");
+        lock[t].pending  = e.cores;
+        lock[t].snooped  = e.cores;
+        lock[t].has_data = 1'b0;
+        return;
+      end
+      begin
+        bit alone = (dir[key][w].sharers & ~me) == '0;
+        bit exclusive = alone && (dir[key][w].state inside {CL_E, CL_M});
+        dir[key][w].sharers |= me;
+        dir[key][w].excl = exclusive;
+        grant_line(t, exclusive ? RSP_DATAE : RSP_DATAS, e, pass);
+      end
+      return;
+    end
+    if (w >= 0) begin
+      core_vec_t others = dir[key][w].sharers & ~me;
+      if (others != '0) begin
+        e = new_event(EVT_SNOOP, pass);
+        e.snp_op = SNP_INV;
+        e.cores = others;
+        take_lock(t, addr, "snoop");
+        lock[t].pending  = others;
+        lock[t].snooped  = others;
+        lock[t].has_data = 1'b0;
+        return;
+      end
+      if (dir[key][w].state inside {CL_E, CL_M}) begin
+        dir[key][w].sharers = me;
+        dir[key][w].excl = 1'b1;
+        grant_line(t, (op == REQ_UPG) ? RSP_GRANTX : RSP_DATAM, e, pass);
+        return;
+      end
+      dir[key][w].busy = 1'b1;
+      e = new_event(EVT_MISS, pass);
+      e.msg_type = MSG_UPG;
+      e.way = way_t'(w);
+      take_lock(t, addr, "miss");
+      start_rac(t, addr, MSG_UPG, 1'b1);
+      rac[t].way = way_t'(w);
+      return;
+    end
+
+    // tag miss: a free way, else a victim that is neither busy nor locked
+    begin
+      int pick = -1;
+      for (int v = 0; v < WAYS; v++)
+      if (!dir[key][v].valid && !dir[key][v].busy && pick < 0) pick = v;
+      if (pick < 0) begin
+        for (int v = 0; v < WAYS; v++) begin
+          if (pick < 0 && dir[key][v].valid && !dir[key][v].busy && other_holder(
+                  -1, dir[key][v].addr
+              ) < 0 && fwd_lock(
+                  dir[key][v].addr
+              ) < 0)
+            pick = v;
+        end
+      end
+      if (pick < 0) begin
+        e = new_event(EVT_RETRY, pass);
+        e.msg_type = msg_type_e'(5'(PASS_REQ));
+        return;
+      end
+      e = new_event(EVT_MISS, pass);
+      e.msg_type = (op == REQ_RDS) ? MSG_GETS : MSG_GETX;
+      e.way = way_t'(pick);
+      take_lock(t, addr, "miss");
+      if (dir[key][pick].valid) begin
+        e.victim_valid = 1'b1;
+        e.victim_addr = dir[key][pick].addr;
+        e.victim_dirty = dir[key][pick].state == CL_M;
+        e.victim_sharers = dir[key][pick].sharers;
+        check(other_holder(t, e.victim_addr) < 0, "victim chosen on a locked line");
+        lock[t].victim = 1'b1;
+        lock[t].victim_addr = e.victim_addr;
+        lock[t].pending = e.victim_sharers;
+        lock[t].snooped = e.victim_sharers;
+        lock[t].has_data = 1'b0;
+      end
+      dir[key][pick].busy = 1'b1;
+      start_rac(t, addr, e.msg_type, !e.victim_valid);
+      rac[t].way = way_t'(pick);
+    end
+  endtask
+
+  task automatic start_rac(input int t, input line_addr_t addr, input msg_type_e msg,
+                           input bit victim_out);
+    rac[t].active = 1'b1;
+    rac[t].addr = addr;
+    rac[t].msg = msg;
+    rac[t].victim_out = victim_out;
+    rac[t].data_in = 1'b0;
+    rac[t].data_due = cycle + urand(6, 60);
+    rac[t].fill_queued = 1'b0;
+    rac[t].lost_race = 1'b0;
+    rac[t].readers.delete();
+  endtask
+
+  task automatic decode_snpdone(input int b, input pass_t pass, output bank_evt_t e);
+    int t = int'(pass.trk);
+    int key = set_key(pass.addr);
+    int w = find_way(pass.addr);
+    check(lock[t].main && lock[t].addr == pass.addr, "snoop completion without the line lock");
+    check(lock[t].pending == '0, $sformatf(
+          "snoop completion of entry %0d while cores %b have not answered", t, lock[t].pending));
+    check(pass.cores == lock[t].snooped, "snoop completion names the wrong cores");
+    check(pass.has_data == lock[t].has_data && pass.dirty == lock[t].has_data,
+          "snoop completion data flags differ from the responses");
+    if (lock[t].has_data)
+      check(pass.data == lock[t].data && pass.poison == lock[t].poison,
+            "snoop completion carries the wrong line");
+    check(pass.op == req[t].op, "snoop completion carries the wrong request");
+    snoops_done++;
+    if (w >= 0) begin
+      if (pass.has_data) dir[key][w].state = CL_M;
+      if (pass.op == REQ_RDS) dir[key][w].excl = 1'b0;
+      else begin
+        dir[key][w].sharers &= ~pass.cores;
+        dir[key][w].excl = 1'b0;
+      end
+    end
+    decode_request(b, pass, 1'b1, e);
+  endtask
+
+  task automatic decode_evict(input pass_t pass, output bank_evt_t e);
+    int t = int'(pass.trk);
+    int key = set_key(pass.addr);
+    int w = int'(pass.way);
+    check(lock[t].victim && lock[t].victim_addr == pass.addr, "eviction of a line not locked");
+    check(lock[t].pending == '0, "eviction before every back-invalidation was answered");
+    check(pass.rac == rac_idx_t'(t), "eviction names the wrong RAC entry");
+    check(pass.has_data == lock[t].has_data, "eviction data flag differs from the responses");
+    if (lock[t].has_data) check(pass.data == lock[t].data, "eviction carries the wrong line");
+    check(dir[key][w].addr == pass.addr, "eviction names the wrong way");
+    if (dir[key][w].state == CL_M || pass.dirty) begin
+      if (wbb.size() >= WBB_SIZE) begin
+        e = new_event(EVT_RETRY, pass);
+        e.msg_type = msg_type_e'(5'(PASS_EVICT));
+        return;
+      end
+      begin
+        wbb_t entry;
+        entry.addr   = pass.addr;
+        entry.retire = cycle + urand(10, 80);
+        wbb.push_back(entry);
+      end
+    end
+    dir[key][w].valid = 1'b0;
+    dir[key][w].sharers = '0;
+    dir[key][w].excl = 1'b0;
+    e = new_event(EVT_EVICT_DONE, pass);
+    e.addr = pass.addr;
+    lock[t].victim = 1'b0;
+    rac[t].victim_out = 1'b1;
+    evicts++;
+  endtask
+
+  task automatic decode_fill(input pass_t pass, output bank_evt_t e);
+    int t = int'(pass.trk);
+    int key = set_key(pass.addr);
+    int w = int'(pass.way);
+    core_vec_t readers = '0;
+    bit single = rac[t].readers.size() == 0;
+    grant_e grant = pass.grant;
+    dir[key][w].valid = 1'b1;
+    dir[key][w].busy = 1'b0;
+    dir[key][w].addr = pass.addr;
+    dir[key][w].state = (grant == GRANT_S) ? CL_S : (grant == GRANT_E) ? CL_E : CL_M;
+    readers[trk_core(t)] = 1'b1;
+    foreach (rac[t].readers[i]) readers[trk_core(rac[t].readers[i])] = 1'b1;
+    dir[key][w].sharers = readers;
+    dir[key][w].excl = single && grant != GRANT_S;
+    e = new_event(EVT_FILL_DONE, pass);
+    check(other_holder(t, pass.addr) < 0 || lock[other_holder(t, pass.addr)].wait_merge,
+          "fill of a line another entry holds");
+    grant_order.push_back(t);
+    grants++;
+    // an upgrader that lost its copy meanwhile gets the line with data
+    schedule_install(
+        t, fill_rsp_op(
+        req[t].op, grant, pass.has_data || l1[trk_core(t)][pool_index(pass.addr)] != L1_S, single),
+        urand(1, 8));
+    foreach (rac[t].readers[i]) begin
+      int r = rac[t].readers[i];
+      lock[r].wait_merge = 1'b0;
+      lock[r].main = 1'b1;
+      lock[r].addr = pass.addr;
+      lock_since[r] = cycle;
+      grant_order.push_back(r);
+      grants++;
+      schedule_install(r, RSP_DATAS, urand(1, 8));
+    end
+    rac[t].active = 1'b0;
+    wake.rac_filling[t] <= 1'b0;
+  endtask
+
+  task automatic decode_fwd(input int b, input pass_t pass, output bank_evt_t e);
+    int f = int'(pass.fwd);
+    int key = set_key(pass.addr);
+    int w = find_way(pass.addr);
+    int other = fwd_lock(pass.addr);
+    e = '0;
+    e.kind = EVT_FWD_RESULT;
+    e.addr = pass.addr;
+    e.fwd = pass.fwd;
+    if (pass.kind == PASS_FWDDONE) begin
+      if (w >= 0) begin
+        if (fwd[f].kind == MSG_FWDGETS) begin
+          dir[key][w].state = CL_S;
+          dir[key][w].excl  = 1'b0;
+        end else begin
+          dir[key][w].state = CL_I;
+          dir[key][w].sharers = '0;
+          dir[key][w].excl = 1'b0;
+          if (!dir[key][w].busy) dir[key][w].valid = 1'b0;
+        end
+      end
+      e.fwd_result = FWDR_DATA;
+      fwd[f].phase = FWD_IDLE;
+      return;
+    end
+    if (wbb_has(pass.addr)) begin
+      e.fwd_result = FWDR_WBB;
+      fwd[f].phase = FWD_IDLE;
+      return;
+    end
+    if ((p2_hit[b] && !p2_remote[b]) || (other >= 0 && other != f)) begin
+      e.fwd_result = FWDR_WAIT;
+      if (p2_hit[b] && !p2_remote[b]) e.owner = p2_owner[b];
+      else begin
+        e.owner = trk_idx_t'(other);
+        e.owner_is_fwd = 1'b1;
+      end
+      fwd[f].phase = FWD_WAIT;
+      fwd_waits++;
+      return;
+    end
+    if (w < 0 || dir[key][w].state == CL_I) begin
+      e.fwd_result = FWDR_NOT_HELD;
+      fwd[f].phase = FWD_IDLE;
+      return;
+    end
+    if ((dir[key][w].state == CL_S) != (fwd[f].kind == MSG_INV)) begin
+      e.fwd_result = FWDR_ILLEGAL;
+      fwd[f].phase = FWD_IDLE;
+      return;
+    end
+    if ((fwd[f].kind == MSG_FWDGETS && dir[key][w].excl && dir[key][w].sharers != '0) ||
+        (fwd[f].kind != MSG_FWDGETS && dir[key][w].sharers != '0)) begin
+      e.fwd_result = FWDR_RECALL;
+      e.cores = dir[key][w].sharers;
+      if (fwd[f].kind != MSG_FWDGETS) upgrades_lose(pass.addr);
+      fwd[f].phase = FWD_RECALL;
+      fwd[f].due   = cycle + urand(4, 30);
+      return;
+    end
+    fwd[f].phase = FWD_IDLE;
+    e.fwd_result = FWDR_DATA;
+    if (fwd[f].kind != MSG_FWDGETS) upgrades_lose(pass.addr);
+    if (fwd[f].kind == MSG_FWDGETS) dir[key][w].state = CL_S;
+    else begin
+      dir[key][w].state = CL_I;
+      if (!dir[key][w].busy) dir[key][w].valid = 1'b0;
+    end
+  endtask
+
+  // a recall acts on the L1 copies directly, the tracker never sees its snoops
+  task automatic recall(input int f);
+    int i = pool_index(fwd[f].addr);
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (fwd[f].kind == MSG_FWDGETS) begin
+        if (l1[c][i] != L1_I) l1[c][i] = L1_S;
+      end else l1[c][i] = L1_I;
+    end
+  endtask
+
+  task automatic decode(input int b, output bank_evt_t e, output bit valid);
+    pass_t pass = p2[b];
+    valid = 1'b1;
+    e = '0;
+    case (pass.kind)
+      PASS_REQ: begin
+        if (pass.replay) begin
+          replays++;
+          replay_count[pass.trk]++;
+          check(
+              req[pass.trk].active && pass.addr == req[pass.trk].addr &&
+                    pass.op == req[pass.trk].op,
+              "replay of a request the entry does not hold");
+        end
+        decode_request(b, pass, 1'b0, e);
+      end
+      PASS_SNPDONE: decode_snpdone(b, pass, e);
+      PASS_EVICT: decode_evict(pass, e);
+      PASS_FILL: decode_fill(pass, e);
+      PASS_FWD, PASS_FWDDONE: decode_fwd(b, pass, e);
+      default: valid = 1'b0;
+    endcase
+  endtask
+
+  function automatic bit same_set(input line_addr_t a, input line_addr_t b);
+    return set_key(a) == set_key(b);
+  endfunction
+
+  // core side: installs, responses and snoops
+  task automatic install(input action_t a);
+    int t = a.trk;
+    int c = a.core;
+    int i = pool_index(req[t].addr);
+    for (int o = 0; o < NUM_CORES; o++) begin
+      if (o == c) continue;
+      if (a.rsp inside {RSP_DATAM, RSP_GRANTX, RSP_DATAE})
+        check(l1[o][i] == L1_I, $sformatf(
+              "core %0d installs line %h exclusive while core %0d holds it", c, req[t].addr, o));
+      else
+        check(!(l1[o][i] inside {L1_E, L1_M}), $sformatf(
+              "core %0d installs line %h shared while core %0d owns it", c, req[t].addr, o));
+    end
+    if (a.rsp == RSP_GRANTX)
+      check(l1[c][i] == L1_S, $sformatf(
+            "GrantX to core %0d entry %0d line %h without its copy", c, t, req[t].addr));
+    case (a.rsp)
+      RSP_DATAS: l1[c][i] = L1_S;
+      RSP_DATAE: l1[c][i] = L1_E;
+      default: begin
+        l1[c][i] = L1_M;
+        l1_data[c][i] = rand_line();
+      end
+    endcase
+    req[t].granted = 1'b1;
+    begin
+      srsp_line_t m = '0;
+      m.core = core_t'(c);
+      m.op   = SRSP_GRANTACK;
+      m.id   = txn_id_t'(t);
+      m.addr = req[t].addr;
+      if (hold_ack[c]) schedule_srsp(c, m, 1 << 30);
+      else schedule_srsp(c, m, urand(0, ack_delay_max));
+    end
+  endtask
+
+  task automatic answer_snoop(input int c, input snoop_t s);
+    int i = pool_index(s.addr);
+    srsp_line_t m = '0;
+    check(i >= 0, "snoop for a line outside the test");
+    m.core = core_t'(c);
+    m.tag  = s.tag;
+    m.addr = s.addr;
+    m.op   = SRSP_SNPACK;
+    if (l1[c][i] == L1_M) begin
+      m.op = SRSP_SNPACKDATA;
+      m.data = l1_data[c][i];
+      m.poison = (urand(0, 15) == 0) ? 2'b01 : 2'b00;
+    end
+    if (s.op == SNP_INV) l1[c][i] = L1_I;
+    else if (l1[c][i] != L1_I) l1[c][i] = L1_S;
+    schedule_srsp(c, m, hold_snoop[c] ? (1 << 30) : urand(0, snoop_delay_max));
+  endtask
+
+  // a response leaving a core updates the reference model
+  task automatic srsp_sent(input int c, input srsp_line_t m);
+    if (m.op == SRSP_GRANTACK) begin
+      int t = int'({m.core, m.id});
+      if (req[t].active && req[t].granted && !req[t].acked && m.addr == req[t].addr) begin
+        req[t].acked = 1'b1;
+        lock[t].main = 1'b0;
+      end
+    end else if (!m.tag[SNP_TAG_FWD_BIT]) begin
+      int t = int'(m.tag[TRK_W-1:0]);
+      line_addr_t target = lock[t].victim ? lock[t].victim_addr : lock[t].addr;
+      if (lock[t].pending[c] && m.addr == target) begin
+        lock[t].pending[c] = 1'b0;
+        if (m.op == SRSP_SNPACKDATA) begin
+          lock[t].has_data = 1'b1;
+          lock[t].data = m.data;
+          lock[t].poison = |m.poison;
+        end
+      end
+    end
+  endtask
+
+  task automatic issue(input int c, input int id, input core_req_op_e op, input line_addr_t addr);
+    int t = c * (1 << TXN_ID_W) + id;
+    check(!req[t].active, "testbench reused an active ID");
+    req[t].active = 1'b1;
+    req[t].op = op;
+    req[t].addr = addr;
+    req[t].issued = cycle;
+    req[t].granted = 1'b0;
+    req[t].acked = 1'b0;
+    lock[t].main = 1'b0;
+    lock[t].victim = 1'b0;
+    lock[t].wait_merge = 1'b0;
+    lock[t].pending = '0;
+    lock[t].snooped = '0;
+    lock[t].has_data = 1'b0;
+    alloc_queue[c].push_back(t);
+  endtask
+
+  // ingress: one request a cycle per core claims its entry, then goes to its bank
+  task automatic drive_alloc();
+    for (int c = 0; c < NUM_CORES; c++) begin
+      alloc_valid_d[c] = 1'b0;
+      if (alloc_queue[c].size() > 0) begin
+        int t = alloc_queue[c].pop_front();
+        pass_t pass = '0;
+        alloc_valid_d[c] = 1'b1;
+        alloc_req_d[c] = '{
+            core: core_t'(c),
+            id: txn_id_t'(t),
+            op: req[t].op,
+            addr: req[t].addr
+        };
+        pass.kind = PASS_REQ;
+        pass.addr = req[t].addr;
+        pass.trk = trk_idx_t'(t);
+        pass.op = req[t].op;
+        pass.rac = rac_idx_t'(t);
+        tb_queue[addr_bank(req[t].addr)].push_back(pass);
+      end
+    end
+    alloc.valid <= alloc_valid_d;
+    alloc.req   <= alloc_req_d;
+  endtask
+
+  function automatic bit id_free(input int c, input int id);
+    int t = c * (1 << TXN_ID_W) + id;
+    return !req[t].active && !alloc.busy[t] && !alloc.await_ack[t];
+  endfunction
+
+  // random traffic
+  task automatic random_issue();
+    for (int c = 0; c < NUM_CORES; c++) begin
+      int id = urand(0, (1 << TXN_ID_W) - 1);
+      int i = urand(0, pool_size - 1);
+      bit line_busy = 1'b0;
+      core_req_op_e op;
+      if (urand(0, 99) >= 12 || !id_free(c, id)) continue;
+      // one request per line and core, as an L1 with one miss per line
+      for (int k = 0; k < (1 << TXN_ID_W); k++) begin
+        int t = c * (1 << TXN_ID_W) + k;
+        if (req[t].active && req[t].addr == pool[i]) line_busy = 1'b1;
+      end
+      if (line_busy) continue;
+      case (l1[c][i])
+        L1_I: op = (urand(0, 1) == 0) ? REQ_RDS : REQ_RDX;
+        L1_S: op = REQ_UPG;
+        default: continue;
+      endcase
+      issue(c, id, op, pool[i]);
+    end
+  endtask
+
+  task automatic random_forward();
+    for (int f = 0; f < NUM_FWD; f++) begin
+      pass_t pass = '0;
+      int i;
+      int key;
+      int w;
+      if (fwd[f].phase != FWD_IDLE || urand(0, 999) >= 4) continue;
+      i = urand(0, pool_size - 1);
+      key = set_key(pool[i]);
+      w = find_way(pool[i]);
+      fwd[f].addr = pool[i];
+      if (w >= 0 && dir[key][w].state == CL_S) fwd[f].kind = MSG_INV;
+      else fwd[f].kind = (urand(0, 1) == 0) ? MSG_FWDGETS : MSG_FWDGETX;
+      fwd[f].phase = FWD_QUEUED;
+      pass.kind = PASS_FWD;
+      pass.addr = pool[i];
+      pass.fwd = fwd_idx_t'(f);
+      pass.fwd_type = fwd[f].kind;
+      tb_queue[addr_bank(pool[i])].push_back(pass);
+    end
+  endtask
+
+  task automatic random_garbage();
+    int c = urand(0, NUM_CORES - 1);
+    srsp_line_t m = '0;
+    line_addr_t bogus = line_addr_t'(40'hF_0000_0000) | line_addr_t'(urand(0, 4095));
+    if (urand(0, 999) >= 3) return;
+    m.core = core_t'(c);
+    m.addr = bogus;
+    case (urand(
+        0, 2
+    ))
+      0: begin
+        m.op  = SRSP_SNPACK;
+        m.tag = snp_tag_t'(urand(0, NUM_TRK - 1));
+        expect_error(SYN_SNP_NOT_PENDING, c, bogus);
+      end
+      1: begin
+        m.op   = SRSP_SNPACKDATA;
+        m.tag  = snp_tag_t'(urand(0, NUM_TRK - 1));
+        m.data = rand_line();
+        expect_error(SYN_SNP_NOT_PENDING, c, bogus);
+      end
+      default: begin
+        m.op = SRSP_GRANTACK;
+        m.id = txn_id_t'(urand(0, 7));
+        expect_error(SYN_GRANTACK_NONE, c, bogus);
+      end
+    endcase
+    srsp_queue[c].push_back(m);
+  endtask
+
+  task automatic random_drop();
+    for (int c = 0; c < NUM_CORES; c++) begin
+      int i = urand(0, pool_size - 1);
+      bit pending = 1'b0;
+      for (int k = 0; k < (1 << TXN_ID_W); k++) begin
+        if (req[c*(1<<TXN_ID_W)+k].active && req[c*(1<<TXN_ID_W)+k].addr == pool[i]) pending = 1'b1;
+      end
+      if (urand(0, 999) < 5 && !pending && l1[c][i] inside {L1_S, L1_E}) l1[c][i] = L1_I;
+    end
+  endtask
+
+  // one clock edge of every model
+  task automatic step();
+    // handshakes seen at this edge
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (srsp_valid_d[c] && srsp_ready[c]) begin
+        srsp_sent(c, srsp_queue[c].pop_front());
+      end
+      if (snp_valid[c] && snp_ready_d[c]) answer_snoop(c, snp_msg[c]);
+    end
+    if (err.valid) begin
+      int found = -1;
+      errors_seen++;
+      foreach (err_expect[i]) begin
+        if (found < 0 && err_expect[i].syndrome == err.rec.syndrome &&
+            err_expect[i].core == err.rec.core && err_expect[i].addr == err.rec.addr)
+          found = i;
+      end
+      check(found >= 0, $sformatf(
+            "unexpected error report %s core %0d line %h",
+            err.rec.syndrome.name(),
+            err.rec.core,
+            err.rec.addr
+            ));
+      check(err.rec.source == ERR_SRC_TRACKER, "error report from the wrong source");
+      err_expect.delete(found);
+    end
+    for (int f = 0; f < NUM_FWD; f++) begin
+      if (wake.fwd_wake[f]) begin
+        pass_t pass = '0;
+        check(fwd[f].phase == FWD_WAIT, $sformatf("forward %0d woken while not waiting", f));
+        fwd_wakes++;
+        wake_order.push_back(NUM_TRK + f);
+        fwd[f].phase = FWD_QUEUED;
+        pass.kind = PASS_FWD;
+        pass.addr = fwd[f].addr;
+        pass.fwd = fwd_idx_t'(f);
+        pass.fwd_type = fwd[f].kind;
+        tb_queue[addr_bank(fwd[f].addr)].push_back(pass);
+      end
+    end
+
+    // scheduled actions
+    for (int k = 0; k < actions.size(); k++) begin
+      if (actions[k].due <= cycle) begin
+        action_t a = actions[k];
+        actions.delete(k);
+        k--;
+        if (a.kind == ACT_INSTALL) install(a);
+        else srsp_queue[a.core].push_back(a.msg);
+      end
+    end
+
+    // bank stand-ins
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      bank_evt_t e;
+      bit e_valid = 1'b0;
+      bit p1_advance;
+      pass_t entering;
+      bit enter = 1'b0;
+
+      // P2 decides, the event is seen a cycle later
+      if (p2_valid[b]) decode(b, e, e_valid);
+      if (trace && e_valid)
+        $display(
+            "tb: %0d bank %0d %s trk %0d line %h owner %0d hit %0d pass %s fwd %0d %s",
+            cycle,
+            b,
+            e.kind.name(),
+            e.trk,
+            e.addr,
+            e.owner,
+            p2_hit[b],
+            p2[b].kind.name(),
+            e.fwd,
+            e.fwd_result.name()
+        );
+      evt_valid_d[b] <= e_valid;
+      evt_d[b] <= e;
+
+      // P1 holds while an older pass of its set is in P2 or the event stage
+      p1_advance = p1_valid[b] && !(p2_valid[b] && same_set(p2[b].addr, p1[b].addr)) &&
+          !(evt_valid_d[b] && same_set(evt_d[b].addr, p1[b].addr));
+      p2_valid[b] = p1_advance;
+      if (p1_advance) begin
+        p2[b] = p1[b];
+        p2_hit[b] = lk_hit[b];
+        p2_owner[b] = lk_owner[b];
+        p2_remote[b] = lk_remote[b];
+        p2_mergeable[b] = lk_mergeable[b];
+        if (lk_mergeable[b]) check(lk_remote[b] && lk_hit[b], "mergeable without a remote lock");
+        for (int t = 0; t < NUM_TRK; t++) begin
+          if (((lock[t].main && lock[t].addr == p1[b].addr) ||
+               (lock[t].victim && lock[t].victim_addr == p1[b].addr)) &&
+              cycle - lock_since[t] >= 3)
+            check(lk_hit[b], $sformatf(
+                  "lookup of line %h misses the lock of entry %0d", p1[b].addr, t));
+        end
+      end
+
+      // P0 takes the source picked for this cycle
+      if (sel[b] == 1 && done_valid[b]) begin
+        entering = done_pass[b];
+        enter = 1'b1;
+      end else if (sel[b] == 2 && replay_valid[b]) begin
+        entering = replay_pass[b];
+        enter = 1'b1;
+      end else if (sel[b] == 3 && tb_queue[b].size() > 0) begin
+        entering = tb_queue[b].pop_front();
+        enter = 1'b1;
+      end
+      if (!p1_valid[b] || p1_advance) begin
+        p1_valid[b] = enter;
+        if (enter) p1[b] = entering;
+      end else begin
+        check(!enter, "bank stand-in took a pass while P1 was held");
+      end
+      lk_valid_d[b] <= p1_valid[b];
+      lk_addr_d[b]  <= p1[b].addr;
+
+      // pick next cycle's source: completions, then testbench passes, then replays
+      sel[b] = 0;
+      if (!p1_valid[b] || urand(0, 3) != 0) begin
+        bit done_left = done_valid[b] && !(sel[b] == 1 && done_ready_d[b]);
+        if (done_left && urand(0, 1) == 0) sel[b] = 1;
+        else if (tb_queue[b].size() > 0 && tb_queue[b][0].kind != PASS_REQ) sel[b] = 3;
+        else if (done_left) sel[b] = 1;
+        else if (replay_valid[b] && urand(0, 2) != 0) sel[b] = 2;
+        else if (tb_queue[b].size() > 0) sel[b] = 3;
+      end
+      // a pass is taken only when P1 is free or moving on next cycle
+      if (p1_valid[b] && ((p2_valid[b] && same_set(
+              p2[b].addr, p1[b].addr
+          )) || (e_valid && same_set(
+              e.addr, p1[b].addr
+          ))))
+        sel[b] = 0;
+      done_ready_d[b]   <= sel[b] == 1;
+      replay_ready_d[b] <= sel[b] == 2;
+    end
+
+    // RAC stand-in: data arrives, then the fill waits for its victim
+    for (int t = 0; t < NUM_TRK; t++) begin
+      if (!rac[t].active) continue;
+      // the home answers only after any forward it sent for the line was served
+      if (!rac[t].data_in && cycle >= rac[t].data_due && !fwd_busy(rac[t].addr)) begin
+        rac[t].data_in = 1'b1;
+        rac[t].data_at = cycle;
+        wake.rac_filling[t] <= 1'b1;
+      end
+      if (rac[t].data_in && rac[t].victim_out && !rac[t].fill_queued &&
+          cycle - rac[t].data_at >= 3) begin
+        pass_t pass = '0;
+        int key = set_key(rac[t].addr);
+        int w = int'(rac[t].way);
+        check(dir[key][w].busy, "fill without a reserved way");
+        pass.kind = PASS_FILL;
+        pass.addr = rac[t].addr;
+        pass.trk = trk_idx_t'(t);
+        pass.rac = rac_idx_t'(t);
+        pass.way = way_t'(w);
+        pass.op = req[t].op;
+        pass.has_data = !(rac[t].msg == MSG_UPG && urand(0, 1) == 0 && !rac[t].lost_race &&
+                          l1[trk_core(t)][pool_index(rac[t].addr)] == L1_S);
+        pass.grant = (rac[t].msg == MSG_GETS) ? ((urand(0, 1) == 0) ? GRANT_S : GRANT_E) : GRANT_M;
+        tb_queue[addr_bank(rac[t].addr)].push_front(pass);
+        rac[t].fill_queued = 1'b1;
+      end
+    end
+
+    // forward stand-in: recalls finish on their own
+    for (int f = 0; f < NUM_FWD; f++) begin
+      if (fwd[f].phase == FWD_RECALL && cycle >= fwd[f].due) begin
+        pass_t pass = '0;
+        recall(f);
+        pass.kind = PASS_FWDDONE;
+        pass.addr = fwd[f].addr;
+        pass.fwd = fwd_idx_t'(f);
+        pass.fwd_type = fwd[f].kind;
+        tb_queue[addr_bank(fwd[f].addr)].push_front(pass);
+        fwd[f].phase = FWD_DONE_QUEUED;
+      end
+    end
+
+    // write-back buffer stand-in
+    wake.wbb_retire <= 1'b0;
+    for (int i = 0; i < wbb.size(); i++) begin
+      if (cycle >= wbb[i].retire) begin
+        wake.wbb_retire <= 1'b1;
+        wake.wbb_retire_addr <= wbb[i].addr;
+        wbb.delete(i);
+        break;
+      end
+    end
+
+    // cores: requests, responses, snoop backpressure
+    if (issue_random) random_issue();
+    drive_alloc();
+    if (fwd_random) random_forward();
+    if (garbage_random) random_garbage();
+    if (drop_random) random_drop();
+    for (int c = 0; c < NUM_CORES; c++) begin
+      srsp_valid_d[c] <= srsp_queue[c].size() > 0;
+      if (srsp_queue[c].size() > 0) srsp_d[c] <= srsp_queue[c][0];
+      snp_ready_d[c] <= urand(0, 3) != 0;
+    end
+
+    // every request is granted within the bound, and its entry idles once acknowledged
+    for (int t = 0; t < NUM_TRK; t++) begin
+      if (req[t].active && !req[t].granted)
+        check(cycle - req[t].issued < GRANT_BOUND, $sformatf(
+              "entry %0d (%s line %h) not granted after %0d cycles",
+              t,
+              req[t].op.name(),
+              req[t].addr,
+              GRANT_BOUND
+              ));
+      if (req[t].active && req[t].acked && !alloc.busy[t]) req[t].active = 1'b0;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      step();
+      cycle++;
+    end
+  end
+
+  // scenario helpers
+  task automatic wait_cycles(input int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic wait_idle(input int limit);
+    int n = 0;
+    while (n < limit) begin
+      bit busy = 1'b0;
+      for (int t = 0; t < NUM_TRK; t++) if (req[t].active || alloc.busy[t]) busy = 1'b1;
+      for (int f = 0; f < NUM_FWD; f++) if (fwd[f].phase != FWD_IDLE) busy = 1'b1;
+      for (int c = 0; c < NUM_CORES; c++) if (srsp_queue[c].size() > 0) busy = 1'b1;
+      if (!busy && actions.size() == 0 && wbb.size() == 0) return;
+      @(posedge clk);
+      n++;
+    end
+    for (int t = 0; t < NUM_TRK; t++) begin
+      if (req[t].active || alloc.busy[t])
+        $display(
+            "tb: entry %0d active=%0d busy=%0d state=%s granted=%0d acked=%0d line %h",
+            t,
+            req[t].active,
+            alloc.busy[t],
+            dut.entries[t].state.name(),
+            req[t].granted,
+            req[t].acked,
+            req[t].addr
+        );
+    end
+    fail("the tracker did not drain");
+  endtask
+
+  task automatic wait_granted(input int t, input int limit);
+    int n = 0;
+    while (!req[t].granted) begin
+      @(posedge clk);
+      n++;
+      if (n > limit) fail($sformatf("entry %0d was not granted", t));
+    end
+  endtask
+
+  task automatic release_ack(input int c);
+    hold_ack[c] = 1'b0;
+    foreach (actions[i]) begin
+      if (actions[i].kind == ACT_SRSP && actions[i].core == c && actions[i].due > cycle + 100000)
+        actions[i].due = cycle + 1;
+    end
+  endtask
+
+  task automatic release_snoop(input int c);
+    hold_snoop[c] = 1'b0;
+    foreach (actions[i]) begin
+      if (actions[i].kind == ACT_SRSP && actions[i].core == c && actions[i].due > cycle + 100000 &&
+          actions[i].msg.op != SRSP_GRANTACK)
+        actions[i].due = cycle + 1;
+    end
+  endtask
+
+  task automatic set_line(input line_addr_t addr, input cl_state_e state, input core_vec_t sharers,
+                          input bit excl, input int way);
+    int key = set_key(addr);
+    int i = pool_index(addr);
+    dir[key][way].valid = 1'b1;
+    dir[key][way].busy = 1'b0;
+    dir[key][way].addr = addr;
+    dir[key][way].state = state;
+    dir[key][way].sharers = sharers;
+    dir[key][way].excl = excl;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (sharers[c]) begin
+        l1[c][i] = excl ? ((state == CL_M) ? L1_M : L1_E) : L1_S;
+        if (l1[c][i] == L1_M) l1_data[c][i] = rand_line();
+      end
+    end
+  endtask
+
+  task automatic clear_model();
+    for (int k = 0; k < SET_KEYS; k++) begin
+      for (int w = 0; w < WAYS; w++) begin
+        dir[k][w].valid = 1'b0;
+        dir[k][w].busy = 1'b0;
+        dir[k][w].addr = '0;
+        dir[k][w].state = CL_I;
+        dir[k][w].sharers = '0;
+        dir[k][w].excl = 1'b0;
+      end
+    end
+    for (int c = 0; c < NUM_CORES; c++) for (int i = 0; i < POOL; i++) l1[c][i] = L1_I;
+    grant_order.delete();
+    wake_order.delete();
+    for (int t = 0; t < NUM_TRK; t++) replay_count[t] = 0;
+  endtask
+
+  task automatic start_forward(input int f, input line_addr_t addr, input msg_type_e kind);
+    pass_t pass = '0;
+    fwd[f].addr = addr;
+    fwd[f].kind = kind;
+    fwd[f].phase = FWD_QUEUED;
+    pass.kind = PASS_FWD;
+    pass.addr = addr;
+    pass.fwd = fwd_idx_t'(f);
+    pass.fwd_type = kind;
+    tb_queue[addr_bank(addr)].push_back(pass);
+  endtask
+
+  function automatic int entry(input int c, input int id);
+    return c * (1 << TXN_ID_W) + id;
+  endfunction
+
+  // lines of one bank: two share a set, the rest are spread
+  function automatic line_addr_t line_in(input int bank, input int set, input int tag);
+    return make_addr(bank_t'(bank), set_t'(set), tag_t'(tag));
+  endfunction
+
+  // directed cases
+  task automatic case_two_writers();
+    line_addr_t a = pool[0];
+    $display("tb: two cores RdX one line");
+    clear_model();
+    set_line(a, CL_M, 8'b0000_0001, 1'b1, 0);
+    @(posedge clk);
+    issue(1, 0, REQ_RDX, a);
+    issue(2, 0, REQ_RDX, a);
+    wait_idle(2000);
+    check(grant_order.size() == 2 && grant_order[0] == entry(1, 0) && grant_order[1] == entry(2, 0),
+          "two writers were not served in order");
+    check(l1[2][pool_index(a)] == L1_M && l1[1][pool_index(a)] == L1_I && l1[0][pool_index(a
+          )] == L1_I, "two writers left the wrong copies");
+    check(snoops_done >= 2, "two writers needed a snoop each");
+  endtask
+
+  task automatic case_merged_readers();
+    line_addr_t a = pool[1];
+    int order[$];
+    $display("tb: merged readers acknowledge in any order");
+    clear_model();
+    hold_ack[0] = 1'b1;
+    hold_ack[1] = 1'b1;
+    hold_ack[2] = 1'b1;
+    hold_ack[3] = 1'b1;
+    @(posedge clk);
+    issue(0, 1, REQ_RDS, a);
+    while (!rac[entry(0, 1)].active) @(posedge clk);
+    rac[entry(0, 1)].data_due = cycle + 80;
+    issue(1, 1, REQ_RDS, a);
+    issue(2, 1, REQ_RDS, a);
+    issue(3, 1, REQ_RDS, a);
+    wait_cycles(5);
+    issue(4, 1, REQ_RDX, a);
+    wait_granted(entry(3, 1), 500);
+    wait_granted(entry(0, 1), 500);
+    check(merges == 3, $sformatf("expected three merged readers, saw %0d", merges));
+    wait_cycles(20);
+    order = '{2, 0, 3, 1};
+    foreach (order[k]) begin
+      check(!req[entry(4, 1)].granted, "writer granted before the last reader acknowledged");
+      release_ack(order[k]);
+      wait_cycles(urand(3, 12));
+    end
+    wait_idle(2000);
+    check(req[entry(4, 1)].granted || !req[entry(4, 1)].active, "writer never served");
+  endtask
+
+  task automatic case_bad_snoop_responses();
+    line_addr_t a = pool[2];
+    int t = entry(2, 3);
+    int expected_errors;
+    $display("tb: duplicate, unsnooped and misaddressed snoop responses");
+    clear_model();
+    set_line(a, CL_E, 8'b0000_0011, 1'b0, 0);
+    hold_snoop[1] = 1'b1;
+    @(posedge clk);
+    issue(2, 3, REQ_RDX, a);
+    while (lock[t].pending != 8'b0000_0010) @(posedge clk);
+    wait_cycles(5);
+    begin
+      srsp_line_t m = '0;
+      m.op   = SRSP_SNPACK;
+      m.tag  = snp_tag_t'(t);
+      m.addr = a;
+      m.core = 3'd0;
+      srsp_queue[0].push_back(m);
+      expect_error(SYN_SNP_NOT_PENDING, 0, a);
+      m.core = 3'd5;
+      srsp_queue[5].push_back(m);
+      expect_error(SYN_SNP_NOT_PENDING, 5, a);
+      m.core = 3'd1;
+      m.addr = pool[3];
+      srsp_queue[1].push_back(m);
+      expect_error(SYN_SNP_NOT_PENDING, 1, pool[3]);
+      m.core = 3'd6;
+      m.op   = SRSP_GRANTACK;
+      m.id   = 3'd5;
+      m.addr = a;
+      srsp_queue[6].push_back(m);
+      expect_error(SYN_GRANTACK_NONE, 6, a);
+    end
+    expected_errors = errors_seen + 4;
+    wait_cycles(40);
+    check(errors_seen == expected_errors, "bad responses were not all reported");
+    check(dut.entries[t].state == bd_trk_pkg::TRK_SNOOP && dut.entries[t].pending == 8'b0000_0010,
+          "a bad response changed the pending-snoop vector");
+    check(!req[t].granted, "completion released before the last real response");
+    release_snoop(1);
+    wait_idle(2000);
+    check(l1[2][pool_index(a)] == L1_M, "the writer did not get the line");
+  endtask
+
+  task automatic case_grantack_checks();
+    line_addr_t a = pool[4];
+    int t = entry(5, 2);
+    $display("tb: GrantAck without a grant and with a wrong address");
+    clear_model();
+    hold_ack[5] = 1'b1;
+    set_line(a, CL_E, '0, 1'b0, 0);
+    @(posedge clk);
+    issue(5, 2, REQ_RDS, a);
+    wait_granted(t, 500);
+    wait_cycles(5);
+    begin
+      srsp_line_t m = '0;
+      m.core = 3'd5;
+      m.op   = SRSP_GRANTACK;
+      m.id   = 3'd2;
+      m.addr = pool[5];
+      srsp_queue[5].push_back(m);
+      expect_error(SYN_GRANTACK_NONE, 5, pool[5]);
+      m.id   = 3'd6;
+      m.addr = a;
+      srsp_queue[5].push_back(m);
+      expect_error(SYN_GRANTACK_NONE, 5, a);
+    end
+    wait_cycles(20);
+    check(dut.entries[t].state == bd_trk_pkg::TRK_GRANTED, "a bad GrantAck released the entry");
+    release_ack(5);
+    wait_idle(2000);
+  endtask
+
+  task automatic case_victim_upgrade();
+    line_addr_t x = line_in(1, 7, 100);
+    line_addr_t y = line_in(1, 7, 101);
+    line_addr_t z = line_in(1, 7, 102);
+    int t_up = entry(1, 4);
+    $display("tb: back-invalidation of a victim whose L1 holds a pending upgrade");
+    clear_model();
+    pool[6] = x;
+    pool[7] = y;
+    pool[8] = z;
+    set_line(y, CL_S, 8'b0000_0010, 1'b0, 0);
+    set_line(z, CL_S, 8'b0000_0000, 1'b0, 1);
+    dir[set_key(z)][1].busy = 1'b1;
+    hold_snoop[1] = 1'b1;
+    @(posedge clk);
+    issue(0, 4, REQ_RDX, x);
+    while (!lock[entry(0, 4)].victim) @(posedge clk);
+    issue(1, 4, REQ_UPG, y);
+    wait_cycles(30);
+    check(!req[t_up].granted && dut.entries[t_up].state == bd_trk_pkg::TRK_WAIT_LINE,
+          "the upgrade did not wait on the victim lock");
+    release_snoop(1);
+    dir[set_key(z)][1].busy = 1'b0;
+    wait_idle(3000);
+    check(l1[1][pool_index(y)] == L1_M, "the upgrade was not served with data");
+    check(replay_count[t_up] >= 1, "the upgrade never replayed");
+  endtask
+
+  task automatic case_forward_order();
+    line_addr_t a = pool[9];
+    int t0 = entry(0, 5);
+    int t1 = entry(1, 5);
+    int t2 = entry(2, 5);
+    int t3 = entry(3, 5);
+    $display("tb: forward waits behind the servable waiters");
+    clear_model();
+    set_line(a, CL_E, '0, 1'b0, 0);
+    hold_ack[0] = 1'b1;
+    hold_ack[1] = 1'b1;
+    hold_ack[2] = 1'b1;
+    @(posedge clk);
+    issue(0, 5, REQ_RDS, a);
+    wait_granted(t0, 500);
+    issue(1, 5, REQ_RDS, a);
+    wait_cycles(6);
+    issue(2, 5, REQ_RDX, a);
+    wait_cycles(10);
+    start_forward(3, a, MSG_FWDGETX);
+    wait_cycles(10);
+    check(fwd[3].phase == FWD_WAIT, "forward on a granted line did not wait");
+    issue(3, 5, REQ_RDX, a);
+    wait_cycles(10);
+    grant_order.delete();
+    wake_order.delete();
+    release_ack(0);
+    wait_granted(t1, 500);
+    wait_cycles(10);
+    check(fwd[3].phase == FWD_WAIT, "forward went ahead of a servable reader");
+    release_ack(1);
+    wait_granted(t2, 500);
+    wait_cycles(10);
+    check(fwd[3].phase == FWD_WAIT && wake_order.size() == 0,
+          "forward went ahead of a servable writer");
+    release_ack(2);
+    wait_idle(3000);
+    check(wake_order.size() >= 1 && wake_order[0] == NUM_TRK + 3, "forward was never woken");
+    check(grant_order[grant_order.size()-1] == t3, "the writer behind the forward went first");
+  endtask
+
+  task automatic case_forward_missing_owner();
+    line_addr_t a = pool[10];
+    int t0 = entry(4, 6);
+    int t1 = entry(5, 6);
+    int t2 = entry(6, 6);
+    $display("tb: forward on a filling line passes the writers behind the reader");
+    clear_model();
+    hold_ack[4] = 1'b1;
+    @(posedge clk);
+    issue(4, 6, REQ_RDX, a);
+    while (!rac[t0].active) @(posedge clk);
+    rac[t0].data_due = cycle + 400;
+    wait_cycles(5);
+    issue(5, 6, REQ_RDS, a);
+    wait_cycles(6);
+    issue(6, 6, REQ_RDX, a);
+    wait_cycles(10);
+    rac[t0].data_due   = cycle;
+    rac[t0].victim_out = 1'b0;
+    while (!rac[t0].data_in) @(posedge clk);
+    wait_cycles(2);
+    start_forward(5, a, MSG_FWDGETX);
+    wait_cycles(8);
+    check(fwd[5].phase == FWD_WAIT, "forward on a filling line did not wait");
+    rac[t0].victim_out = 1'b1;
+    wait_granted(t0, 500);
+    wake_order.delete();
+    grant_order.delete();
+    release_ack(4);
+    wait_idle(3000);
+    check(grant_order.size() >= 2 && grant_order[0] == t1, "the reader was not served first");
+    check(wake_order.size() >= 1 && wake_order[0] == NUM_TRK + 5, "the forward was not woken");
+    check(grant_order[grant_order.size()-1] == t2, "the writer went ahead of the forward");
+  endtask
+
+  task automatic case_wbb_wait();
+    line_addr_t a = pool[11];
+    int t = entry(7, 0);
+    wbb_t entry_wbb;
+    $display("tb: request waits for the write-back buffer");
+    clear_model();
+    entry_wbb.addr   = a;
+    entry_wbb.retire = cycle + 60;
+    wbb.push_back(entry_wbb);
+    @(posedge clk);
+    issue(7, 0, REQ_RDS, a);
+    wait_cycles(40);
+    check(dut.entries[t].state == bd_trk_pkg::TRK_WAIT_WBB && replay_count[t] == 0,
+          "request did not wait quietly for the buffer");
+    wait_idle(2000);
+    check(replay_count[t] == 1, $sformatf(
+          "expected one replay after the retirement, saw %0d", replay_count[t]));
+  endtask
+
+  task automatic case_eight_cores();
+    line_addr_t a = pool[0];
+    $display("tb: eight cores on one line complete in arrival order");
+    clear_model();
+    set_line(a, CL_M, '0, 1'b0, 0);
+    hold_ack[0] = 1'b1;
+    @(posedge clk);
+    issue(0, 7, REQ_RDX, a);
+    wait_granted(entry(0, 7), 500);
+    for (int c = 1; c < NUM_CORES; c++) begin
+      issue(c, 7, REQ_RDX, a);
+      wait_cycles(4);
+    end
+    wait_cycles(20);
+    grant_order.delete();
+    release_ack(0);
+    wait_idle(5000);
+    check(grant_order.size() == NUM_CORES - 1, "not every core was granted");
+    for (int c = 1; c < NUM_CORES; c++)
+      check(grant_order[c-1] == entry(c, 7), $sformatf(
+            "grant %0d went to entry %0d, not core %0d", c - 1, grant_order[c-1], c));
+  endtask
+
+  task automatic case_random(input int length);
+    $display("tb: random races for %0d cycles", length);
+    clear_model();
+    for (int i = 0; i < POOL; i++) begin
+      // two sets of one bank collide, plus lines in the other banks
+      if (i < 6) pool[i] = line_in(2, 3 + (i % 2), 200 + i);
+      else pool[i] = line_in(i % NUM_BANKS, 9, 300 + i);
+    end
+    pool_size = POOL;
+    ack_delay_max = 12;
+    snoop_delay_max = 8;
+    issue_random = 1'b1;
+    fwd_random = 1'b1;
+    garbage_random = 1'b1;
+    drop_random = 1'b1;
+    wait_cycles(length);
+    issue_random = 1'b0;
+    fwd_random = 1'b0;
+    garbage_random = 1'b0;
+    drop_random = 1'b0;
+    wait_idle(20000);
+  endtask
+
+  initial begin
+    rng = 32'h1234_5678;
+    if ($value$plusargs("seed=%d", rng)) rng = rng * 32'h9E37_79B9 + 1;
+    cycle = 0;
+    trace = $test$plusargs("trace");
+    rst_n = 1'b0;
+    alloc.valid = '0;
+    alloc.req = '0;
+    wake.wbb_retire = 1'b0;
+    wake.wbb_retire_addr = '0;
+    wake.rac_filling = '0;
+    lk_valid_d = '0;
+    evt_valid_d = '0;
+    done_ready_d = '0;
+    replay_ready_d = '0;
+    snp_ready_d = '0;
+    srsp_valid_d = '0;
+    p1_valid = '0;
+    p2_valid = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      sel[b] = 0;
+      lk_addr_d[b] = '0;
+      evt_d[b] = '0;
+    end
+    for (int c = 0; c < NUM_CORES; c++) begin
+      srsp_d[c] = '0;
+      hold_ack[c] = 1'b0;
+      hold_snoop[c] = 1'b0;
+    end
+    for (int f = 0; f < NUM_FWD; f++) fwd[f].phase = FWD_IDLE;
+    ack_delay_max = 6;
+    snoop_delay_max = 6;
+    pool_size = POOL;
+    for (int i = 0; i < POOL; i++) pool[i] = line_in(i % NUM_BANKS, 20 + i, 40 + i);
+    clear_model();
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+    @(posedge clk);
+
+    case_two_writers();
+    case_merged_readers();
+    case_bad_snoop_responses();
+    case_grantack_checks();
+    case_victim_upgrade();
+    case_wbb_wait();
+    case_eight_cores();
+    case_forward_order();
+    case_forward_missing_owner();
+    case_random(30000);
+
+    check(err_expect.size() == 0, $sformatf(
+          "%0d expected error reports never came", err_expect.size()));
+    $display("tb: grants %0d, snoop completions %0d, evictions %0d, merges %0d, waits %0d", grants,
+             snoops_done, evicts, merges, waits);
+    $display("tb: forward waits %0d, forward wakes %0d, replays %0d, errors %0d, checks %0d",
+             fwd_waits, fwd_wakes, replays, errors_seen, checks);
+    $display("PASS tracker");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,328 @@
+module bd_tracker
+  import bd_pkg::*;
+  import bd_trk_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    bd_trk_alloc_if.trk alloc,
+    bd_lookup_if.trk lookup[NUM_BANKS],
+    bd_evt_if.listen evt[NUM_BANKS],
+    bd_pass_if.src done[NUM_BANKS],
+    bd_pass_if.src replay[NUM_BANKS],
+    bd_snp_if.src snp[NUM_CORES],
+    bd_srsp_if.dst srsp[NUM_CORES],
+    bd_wake_if.trk wake,
+    bd_err_if.src err
+);
+
+  trk_entry_t entries[NUM_TRK];
+  trk_entry_ctl_t ctl[NUM_TRK];
+
+  // bank events
+  logic [NUM_BANKS-1:0] evt_valid;
+  bank_evt_t evt_data[NUM_BANKS];
+  logic [NUM_BANKS-1:0] arrival_take;
+  logic [NUM_BANKS-1:0] wbb_take;
+
+  // lock hand-on
+  logic [NUM_TRK-1:0] main_done_bank[NUM_BANKS];
+  logic [NUM_TRK-1:0] victim_done_bank[NUM_BANKS];
+  logic [NUM_TRK-1:0] handoff_bank[NUM_BANKS];
+  logic [NUM_FWD-1:0] fwd_handoff_bank[NUM_BANKS];
+  logic [NUM_SLOTS-1:0] insert[NUM_BANKS];
+  logic [NUM_SLOTS-1:0] older[NUM_SLOTS];
+
+  // forward waiters
+  logic [NUM_FWD-1:0] fwd_waiting_q;
+  logic [NUM_FWD-1:0] fwd_woken_q;
+  logic [NUM_FWD-1:0] fwd_all_q;
+  line_addr_t fwd_addr_q[NUM_FWD];
+  logic [NUM_FWD-1:0] fwd_wake_q;
+  logic [NUM_FWD-1:0] fwd_wake_now;
+
+  // write-back buffer retirements
+  logic [HISTORY-1:0] retire_valid_q;
+  line_addr_t retire_addr_q[HISTORY];
+
+  // snoops and responses
+  logic [NUM_CORES-1:0] snp_valid;
+  snoop_t snp_data[NUM_CORES];
+  logic [NUM_CORES-1:0] snp_ready;
+  core_vec_t snp_load[NUM_TRK];
+  logic [NUM_CORES-1:0] snp_slot_valid;
+  trk_idx_t snp_slot_entry[NUM_CORES];
+  logic [NUM_CORES-1:0] srsp_valid;
+  srsp_line_t srsp_data[NUM_CORES];
+  logic [NUM_CORES-1:0] srsp_ready;
+  core_vec_t snp_count[NUM_TRK];
+  logic [NUM_TRK-1:0] grant_ack;
+
+  // snoop data buffer
+  logic ram_wen;
+  trk_idx_t ram_waddr;
+  line_t ram_wdata;
+  logic ram_poison;
+  logic ram_ren;
+  trk_idx_t ram_raddr;
+  line_t ram_rdata;
+
+  // passes
+  logic [NUM_BANKS-1:0] replay_valid;
+  pass_t replay_data[NUM_BANKS];
+  logic [NUM_BANKS-1:0] replay_ready;
+  logic [NUM_BANKS-1:0] done_valid;
+  pass_t done_data[NUM_BANKS];
+  logic [NUM_BANKS-1:0] done_ready;
+  logic [NUM_TRK-1:0] replay_load;
+  logic [NUM_TRK-1:0] done_load;
+  logic [NUM_TRK-1:0] done_sent;
+
+  // interface arrays to flat signals
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_io
+    assign evt_valid[b] = evt[b].valid;
+    assign evt_data[b] = evt[b].evt;
+    assign replay[b].valid = replay_valid[b];
+    assign replay[b].pass = replay_data[b];
+    assign replay_ready[b] = replay[b].ready;
+    assign done[b].valid = done_valid[b];
+    assign done[b].pass = done_data[b];
+    assign done_ready[b] = done[b].ready;
+
+    bd_trk_lookup u_lookup (
+        .entries(entries),
+        .rac_filling(wake.rac_filling),
+        .lookup(lookup[b])
+    );
+  end
+
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_core_io
+    assign snp[c].valid = snp_valid[c];
+    assign snp[c].snp = snp_data[c];
+    assign snp_ready[c] = snp[c].ready;
+    assign srsp_valid[c] = srsp[c].valid;
+    assign srsp_data[c] = srsp[c].srsp;
+    assign srsp[c].ready = srsp_ready[c];
+  end
+
+  // entries
+  for (genvar e = 0; e < NUM_TRK; e++) begin : g_entry
+    localparam core_t CORE = core_t'(e / (1 << TXN_ID_W));
+    localparam txn_id_t ID = txn_id_t'(e % (1 << TXN_ID_W));
+
+    always_comb begin
+      ctl[e] = '0;
+
+      // request taken by ingress
+      ctl[e].alloc = alloc.valid[CORE] && alloc.req[CORE].id == ID;
+      ctl[e].alloc_op = alloc.req[CORE].op;
+      ctl[e].alloc_addr = alloc.req[CORE].addr;
+
+      // events naming the entry, and the fill of the entry it merged on
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (evt_valid[b] && evt_data[b].trk == trk_idx_t'(e) &&
+            evt_data[b].kind inside {EVT_GRANT, EVT_WAIT, EVT_MERGE, EVT_SNOOP, EVT_MISS,
+                                     EVT_EVICT_DONE, EVT_FILL_DONE, EVT_RETRY}) begin
+          ctl[e].evt_hit = 1'b1;
+          ctl[e].evt = evt_data[b];
+          ctl[e].wait_take = arrival_take[b];
+          ctl[e].wbb_take = wbb_take[b];
+        end
+        if (evt_valid[b] && evt_data[b].kind == EVT_FILL_DONE &&
+            entries[e].state == TRK_MERGED && entries[e].merge_owner == evt_data[b].trk)
+          ctl[e].fill_merged = 1'b1;
+        if (handoff_bank[b][e]) ctl[e].handoff = 1'b1;
+        if (main_done_bank[b][e]) ctl[e].release_main_done = 1'b1;
+        if (victim_done_bank[b][e]) ctl[e].release_victim_done = 1'b1;
+      end
+
+      ctl[e].grant_ack = grant_ack[e];
+      ctl[e].wbb_wake = wake.wbb_retire && wake.wbb_retire_addr == entries[e].addr;
+      ctl[e].replay_load = replay_load[e];
+      ctl[e].done_load = done_load[e];
+      ctl[e].done_sent = done_sent[e];
+      ctl[e].snp_load = snp_load[e];
+      ctl[e].snp_count = snp_count[e];
+      ctl[e].data_write = ram_wen && ram_waddr == trk_idx_t'(e);
+      ctl[e].data_poison = ram_poison;
+    end
+
+    bd_trk_entry u_entry (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .ctl  (ctl[e]),
+        .entry(entries[e])
+    );
+
+    assign alloc.busy[e] = entries[e].state != TRK_IDLE;
+    assign alloc.await_ack[e] = (entries[e].state == TRK_GRANTED) ||
+        (entries[e].state == TRK_RELEASE);
+  end
+
+  // release engines and late waiters, one per bank
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_release
+    bd_trk_release #(
+        .BANK(b)
+    ) u_release (
+        .clk(clk),
+        .rst_n(rst_n),
+        .entries(entries),
+        .fwd_waiting(fwd_waiting_q),
+        .fwd_addr(fwd_addr_q),
+        .fwd_all(fwd_all_q),
+        .older(older),
+        .rac_filling(wake.rac_filling),
+        .evt_valid(evt_valid[b]),
+        .evt(evt_data[b]),
+        .main_done(main_done_bank[b]),
+        .victim_done(victim_done_bank[b]),
+        .handoff(handoff_bank[b]),
+        .fwd_handoff(fwd_handoff_bank[b]),
+        .arrival_take(arrival_take[b])
+    );
+
+    // a buffer wait decided just before its entry retired replays at once
+    always_comb begin
+      wbb_take[b] = wake.wbb_retire && wake.wbb_retire_addr == evt_data[b].addr;
+      for (int k = 0; k < HISTORY; k++) begin
+        if (retire_valid_q[k] && retire_addr_q[k] == evt_data[b].addr) wbb_take[b] = 1'b1;
+      end
+    end
+
+    // ages are set at a request's first wait and at a forward's first wait
+    always_comb begin
+      insert[b] = '0;
+      if (evt_valid[b] && evt_data[b].kind == EVT_WAIT && !entries[evt_data[b].trk].aged)
+        insert[b][int'(evt_data[b].trk)] = 1'b1;
+      if (evt_valid[b] && evt_data[b].kind == EVT_FWD_RESULT &&
+          evt_data[b].fwd_result == FWDR_WAIT && !fwd_woken_q[evt_data[b].fwd])
+        insert[b][NUM_TRK+int'(evt_data[b].fwd)] = 1'b1;
+    end
+  end
+
+  bd_trk_age u_age (
+      .clk(clk),
+      .rst_n(rst_n),
+      .insert(insert),
+      .older(older)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      retire_valid_q <= '0;
+      for (int k = 0; k < HISTORY; k++) retire_addr_q[k] <= '0;
+    end else begin
+      retire_valid_q   <= {retire_valid_q[HISTORY-2:0], wake.wbb_retire};
+      retire_addr_q[0] <= wake.wbb_retire_addr;
+      for (int k = 1; k < HISTORY; k++) retire_addr_q[k] <= retire_addr_q[k-1];
+    end
+  end
+
+  // forward waiters
+  always_comb begin
+    fwd_wake_now = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      fwd_wake_now = fwd_wake_now | fwd_handoff_bank[b];
+      if (evt_valid[b] && evt_data[b].kind == EVT_FWD_RESULT &&
+          evt_data[b].fwd_result == FWDR_WAIT && arrival_take[b])
+        fwd_wake_now[evt_data[b].fwd] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fwd_waiting_q <= '0;
+      fwd_woken_q <= '0;
+      fwd_all_q <= '0;
+      fwd_wake_q <= '0;
+      for (int f = 0; f < NUM_FWD; f++) fwd_addr_q[f] <= '0;
+    end else begin
+      fwd_wake_q <= fwd_wake_now;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (evt_valid[b] && evt_data[b].kind == EVT_FWD_RESULT) begin
+          if (evt_data[b].fwd_result == FWDR_WAIT) begin
+            fwd_waiting_q[evt_data[b].fwd] <= !arrival_take[b];
+            fwd_addr_q[evt_data[b].fwd] <= evt_data[b].addr;
+            // with the line held by a miss or a recall only reads count as servable
+            fwd_all_q[evt_data[b].fwd] <= !evt_data[b].owner_is_fwd &&
+                (entries[evt_data[b].owner].state != TRK_MISS);
+          end else begin
+            fwd_waiting_q[evt_data[b].fwd] <= 1'b0;
+            fwd_woken_q[evt_data[b].fwd]   <= 1'b0;
+          end
+        end
+      end
+      for (int f = 0; f < NUM_FWD; f++) begin
+        if (fwd_wake_now[f]) begin
+          fwd_waiting_q[f] <= 1'b0;
+          fwd_woken_q[f]   <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign wake.fwd_wake = fwd_wake_q;
+
+  // snoops, responses, passes
+  bd_trk_snoop u_snoop (
+      .clk(clk),
+      .rst_n(rst_n),
+      .entries(entries),
+      .snp_valid(snp_valid),
+      .snp(snp_data),
+      .snp_ready(snp_ready),
+      .snp_load(snp_load),
+      .slot_valid(snp_slot_valid),
+      .slot_entry(snp_slot_entry)
+  );
+
+  bd_trk_srsp u_srsp (
+      .clk(clk),
+      .rst_n(rst_n),
+      .entries(entries),
+      .srsp_valid(srsp_valid),
+      .srsp(srsp_data),
+      .srsp_ready(srsp_ready),
+      .slot_valid(snp_slot_valid),
+      .slot_entry(snp_slot_entry),
+      .snp_count(snp_count),
+      .grant_ack(grant_ack),
+      .ram_wen(ram_wen),
+      .ram_waddr(ram_waddr),
+      .ram_wdata(ram_wdata),
+      .ram_poison(ram_poison),
+      .err_valid(err.valid),
+      .err_rec(err.rec)
+  );
+
+  bd_ram_1r1w #(
+      .DEPTH(NUM_TRK),
+      .WIDTH(LINE_W)
+  ) u_snoop_data (
+      .clk  (clk),
+      .ren  (ram_ren),
+      .raddr(ram_raddr),
+      .rdata(ram_rdata),
+      .wen  (ram_wen),
+      .waddr(ram_waddr),
+      .wdata(ram_wdata)
+  );
+
+  bd_trk_pass u_pass (
+      .clk(clk),
+      .rst_n(rst_n),
+      .entries(entries),
+      .replay_valid(replay_valid),
+      .replay_pass(replay_data),
+      .replay_ready(replay_ready),
+      .done_valid(done_valid),
+      .done_pass(done_data),
+      .done_ready(done_ready),
+      .ram_ren(ram_ren),
+      .ram_raddr(ram_raddr),
+      .ram_rdata(ram_rdata),
+      .replay_load(replay_load),
+      .done_load(done_load),
+      .done_sent(done_sent)
+  );
+
+endmodule

@@ -1,0 +1,190 @@
+module bd_trk_entry
+  import bd_pkg::*;
+  import bd_trk_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input trk_entry_ctl_t ctl,
+    output trk_entry_t entry
+);
+
+  trk_entry_t q;
+  trk_entry_t d;
+  // verilator lint_off UNUSEDSIGNAL
+  // the whole event is selected for the entry and only some of its fields apply
+  bank_evt_t evt;
+  // verilator lint_on UNUSEDSIGNAL
+  logic from_decode;
+
+  assign evt = ctl.evt;
+  assign from_decode = (q.state == TRK_QUEUED) || (q.state == TRK_SNP_DONE);
+
+  always_comb begin
+    d = q;
+
+    // timer and snoop bookkeeping
+    if (q.timer != '0) d.timer = q.timer - 1'b1;
+    d.unsent  = q.unsent & ~ctl.snp_load;
+    d.pending = q.pending & ~ctl.snp_count;
+    if (ctl.data_write) begin
+      d.has_data = 1'b1;
+      d.dirty = 1'b1;
+      d.poison = ctl.data_poison;
+    end
+
+    // timers that end a wait
+    if (q.state == TRK_WAIT_RETRY && q.timer == '0) d.state = TRK_REPLAY;
+    if (q.vstate == VIC_RETRY && q.timer == '0) d.vstate = VIC_EVICT;
+    if (q.vstate == VIC_SNOOP && q.pending == '0) d.vstate = VIC_EVICT;
+
+    // new request
+    if (ctl.alloc) begin
+      d = '0;
+      d.state = TRK_QUEUED;
+      d.op = ctl.alloc_op;
+      d.addr = ctl.alloc_addr;
+      d.bank = addr_bank(ctl.alloc_addr);
+    end
+
+    // bank decisions
+    if (ctl.evt_hit) begin
+      case (evt.kind)
+        EVT_GRANT: begin
+          if (from_decode) begin
+            d.state = TRK_GRANTED;
+            d.reserved = 1'b0;
+          end
+        end
+        EVT_WAIT: begin
+          if (from_decode) begin
+            d.aged = 1'b1;
+            // a completion pass is never told to wait, but if it is, its lock must go
+            if (q.state == TRK_SNP_DONE) d.release_main = 1'b1;
+            if (is_wbb_wait(evt.trk, evt.owner, evt.owner_is_fwd)) begin
+              d.state = ctl.wbb_take ? TRK_REPLAY : TRK_WAIT_WBB;
+            end else begin
+              d.state = ctl.wait_take ? TRK_REPLAY : TRK_WAIT_LINE;
+              d.reserved = ctl.wait_take;
+            end
+          end
+        end
+        EVT_MERGE: begin
+          if (q.state == TRK_QUEUED) begin
+            d.state = TRK_MERGED;
+            d.merge_owner = evt.owner;
+            d.reserved = 1'b0;
+          end
+        end
+        EVT_SNOOP: begin
+          if (from_decode) begin
+            d.state = TRK_SNOOP;
+            d.reserved = 1'b0;
+            d.pending = evt.cores;
+            d.unsent = evt.cores;
+            d.snooped = evt.cores;
+            d.snp_op = evt.snp_op;
+            d.snp_victim = 1'b0;
+            d.has_data = 1'b0;
+            d.dirty = 1'b0;
+            d.poison = 1'b0;
+            d.timer = '0;
+          end
+        end
+        EVT_MISS: begin
+          if (from_decode) begin
+            d.state = TRK_MISS;
+            d.reserved = 1'b0;
+            d.msg_type = evt.msg_type;
+            d.has_data = 1'b0;
+            d.dirty = 1'b0;
+            d.poison = 1'b0;
+            if (evt.victim_valid) begin
+              d.victim_addr = evt.victim_addr;
+              d.victim_way  = evt.way;
+              if (evt.victim_sharers != '0) begin
+                d.vstate = VIC_SNOOP;
+                d.pending = evt.victim_sharers;
+                d.unsent = evt.victim_sharers;
+                d.snooped = evt.victim_sharers;
+                d.snp_op = SNP_INV;
+                d.snp_victim = 1'b1;
+              end else begin
+                d.vstate  = VIC_EVICT;
+                d.snooped = '0;
+              end
+            end
+          end
+        end
+        EVT_EVICT_DONE: begin
+          if (q.vstate == VIC_WAIT) begin
+            d.vstate = VIC_NONE;
+            d.release_victim = 1'b1;
+          end
+        end
+        EVT_FILL_DONE: begin
+          if (q.state == TRK_MISS) d.state = TRK_GRANTED;
+        end
+        EVT_RETRY: begin
+          // the pass that was refused follows from the entry's own state
+          if (q.vstate == VIC_WAIT) begin
+            d.vstate = VIC_RETRY;
+            d.timer  = RETRY_DELAY;
+          end else if (q.state == TRK_SNP_DONE) begin
+            d.state = TRK_SNOOP;
+            d.timer = RETRY_DELAY;
+          end else if (q.state == TRK_QUEUED) begin
+            d.state = TRK_WAIT_RETRY;
+            d.timer = RETRY_DELAY;
+          end
+        end
+        default: ;
+      endcase
+    end
+
+    // readers merged on a fill
+    if (ctl.fill_merged && q.state == TRK_MERGED) d.state = TRK_GRANTED;
+
+    // grant acknowledged
+    if (ctl.grant_ack && q.state == TRK_GRANTED) begin
+      d.state = TRK_RELEASE;
+      d.release_main = 1'b1;
+    end
+
+    // woken from the line's wait list
+    if (ctl.handoff && q.state == TRK_WAIT_LINE) begin
+      d.state = TRK_REPLAY;
+      d.reserved = 1'b1;
+    end
+    if (ctl.wbb_wake && q.state == TRK_WAIT_WBB) d.state = TRK_REPLAY;
+
+    // locks handed on
+    if (ctl.release_main_done) d.release_main = 1'b0;
+    if (ctl.release_victim_done) d.release_victim = 1'b0;
+
+    // passes to the bank
+    if (ctl.replay_load && q.state == TRK_REPLAY) d.state = TRK_QUEUED;
+    if (ctl.done_load) begin
+      if (q.vstate == VIC_EVICT) d.vstate = VIC_OFFER;
+      else if (q.state == TRK_SNOOP) d.state = TRK_SNP_OFFER;
+    end
+    if (ctl.done_sent) begin
+      if (q.vstate == VIC_OFFER) d.vstate = VIC_WAIT;
+      else if (q.state == TRK_SNP_OFFER) d.state = TRK_SNP_DONE;
+    end
+
+    // request finished
+    if (d.state == TRK_RELEASE && !d.release_main && !d.release_victim) begin
+      d.state = TRK_IDLE;
+      d.aged = 1'b0;
+      d.reserved = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) q <= '0;
+    else q <= d;
+  end
+
+  assign entry = q;
+
+endmodule

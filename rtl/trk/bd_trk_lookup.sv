@@ -1,0 +1,43 @@
+module bd_trk_lookup
+  import bd_pkg::*;
+  import bd_trk_pkg::*;
+(
+    // verilator lint_off UNUSEDSIGNAL
+    // each entry is passed whole and only its lock fields are read here
+    input trk_entry_t entries[NUM_TRK],
+    // verilator lint_on UNUSEDSIGNAL
+    input logic [NUM_RAC-1:0] rac_filling,
+    bd_lookup_if.trk lookup
+);
+
+  logic [NUM_TRK-1:0] main_match;
+  logic [NUM_TRK-1:0] held_locked;
+  logic [NUM_TRK-1:0] held_reserved;
+  trk_idx_t owner;
+  logic owner_main;
+
+  // address match against every lock
+  always_comb begin
+    for (int e = 0; e < NUM_TRK; e++) begin
+      main_match[e] = entries[e].addr == lookup.addr;
+      held_locked[e] = (holds_line(entries[e].state, entries[e].release_main) && main_match[e]) ||
+          (holds_victim(entries[e].vstate, entries[e].release_victim) &&
+           entries[e].victim_addr == lookup.addr);
+      held_reserved[e] = entries[e].reserved && main_match[e];
+    end
+  end
+
+  // a real lock outranks a reservation for a woken waiter
+  assign owner = (held_locked != '0) ? first_index(held_locked) : first_index(held_reserved);
+  assign owner_main = holds_line(
+      entries[owner].state, entries[owner].release_main
+  ) && main_match[owner];
+
+  assign lookup.trk_hit = lookup.valid && ((held_locked != '0) || (held_reserved != '0));
+  assign lookup.trk_owner = owner;
+  assign lookup.trk_remote = lookup.trk_hit && (held_locked != '0) && owner_main &&
+      (entries[owner].state == TRK_MISS) && !rac_filling[owner];
+  assign lookup.trk_mergeable = lookup.trk_remote && (entries[owner].op == REQ_RDS) &&
+      (entries[owner].msg_type == MSG_GETS);
+
+endmodule

@@ -1,0 +1,175 @@
+module bd_trk_pass
+  import bd_pkg::*;
+  import bd_trk_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    // verilator lint_off UNUSEDSIGNAL
+    // each entry is passed whole and only the fields of its passes are read here
+    input trk_entry_t entries[NUM_TRK],
+    // verilator lint_on UNUSEDSIGNAL
+    output logic [NUM_BANKS-1:0] replay_valid,
+    output pass_t replay_pass[NUM_BANKS],
+    input logic [NUM_BANKS-1:0] replay_ready,
+    output logic [NUM_BANKS-1:0] done_valid,
+    output pass_t done_pass[NUM_BANKS],
+    input logic [NUM_BANKS-1:0] done_ready,
+    output logic ram_ren,
+    output trk_idx_t ram_raddr,
+    input line_t ram_rdata,
+    output logic [NUM_TRK-1:0] replay_load,
+    output logic [NUM_TRK-1:0] done_load,
+    output logic [NUM_TRK-1:0] done_sent
+);
+
+  logic [NUM_TRK-1:0] replay_load_bank[NUM_BANKS];
+  logic [NUM_TRK-1:0] done_sent_bank  [NUM_BANKS];
+
+  // replays, one slot per bank
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_replay
+    logic [NUM_TRK-1:0] want;
+    logic [NUM_TRK-1:0] gnt;
+    trk_idx_t gnt_idx;
+    logic gnt_valid;
+    logic load;
+    logic valid_q;
+    pass_t pass_q;
+
+    always_comb begin
+      for (int e = 0; e < NUM_TRK; e++) begin
+        want[e] = (entries[e].state == TRK_REPLAY) && (entries[e].bank == bank_t'(b));
+      end
+    end
+
+    bd_rr_arb #(
+        .N(NUM_TRK)
+    ) u_arb (
+        .clk(clk),
+        .rst_n(rst_n),
+        .req(want),
+        .advance(load),
+        .gnt(gnt),
+        .gnt_idx(gnt_idx),
+        .gnt_valid(gnt_valid)
+    );
+
+    assign load = gnt_valid && (!valid_q || replay_ready[b]);
+    assign replay_load_bank[b] = load ? gnt : '0;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        valid_q <= 1'b0;
+        pass_q  <= '0;
+      end else if (load) begin
+        valid_q <= 1'b1;
+        pass_q <= '0;
+        pass_q.kind <= PASS_REQ;
+        pass_q.addr <= entries[gnt_idx].addr;
+        pass_q.trk <= gnt_idx;
+        pass_q.op <= entries[gnt_idx].op;
+        pass_q.replay <= 1'b1;
+        pass_q.rac <= rac_idx_t'(gnt_idx);
+      end else if (replay_ready[b]) begin
+        valid_q <= 1'b0;
+      end
+    end
+
+    assign replay_valid[b] = valid_q;
+    assign replay_pass[b]  = pass_q;
+  end
+
+  // completions: one buffer read a cycle feeds the slot of the entry's bank
+  logic [NUM_TRK-1:0] done_want;
+  logic [NUM_TRK-1:0] done_gnt;
+  trk_idx_t done_idx;
+  logic done_pick;
+  logic load_valid_q;
+  bank_t load_bank_q;
+  pass_t load_pass_q;
+  logic [NUM_BANKS-1:0] slot_valid_q;
+  pass_t slot_q[NUM_BANKS];
+  logic [NUM_BANKS-1:0] slot_free;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      slot_free[b] = !slot_valid_q[b] && !(load_valid_q && load_bank_q == bank_t'(b));
+    end
+    for (int e = 0; e < NUM_TRK; e++) begin
+      done_want[e] = slot_free[entries[e].bank] &&
+          ((entries[e].vstate == VIC_EVICT) ||
+           ((entries[e].state == TRK_SNOOP) && (entries[e].pending == '0) &&
+            (entries[e].timer == '0)));
+    end
+  end
+
+  bd_rr_arb #(
+      .N(NUM_TRK)
+  ) u_done_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(done_want),
+      .advance(done_pick),
+      .gnt(done_gnt),
+      .gnt_idx(done_idx),
+      .gnt_valid(done_pick)
+  );
+
+  assign ram_ren   = done_pick;
+  assign ram_raddr = done_idx;
+  assign done_load = done_gnt;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      load_valid_q <= 1'b0;
+      load_bank_q  <= '0;
+      load_pass_q  <= '0;
+    end else begin
+      load_valid_q <= done_pick;
+      load_bank_q <= entries[done_idx].bank;
+      load_pass_q <= '0;
+      load_pass_q.kind <= (entries[done_idx].vstate == VIC_EVICT) ? PASS_EVICT : PASS_SNPDONE;
+      load_pass_q.addr <= (entries[done_idx].vstate == VIC_EVICT) ?
+          entries[done_idx].victim_addr : entries[done_idx].addr;
+      load_pass_q.trk <= done_idx;
+      load_pass_q.op <= entries[done_idx].op;
+      load_pass_q.rac <= rac_idx_t'(done_idx);
+      load_pass_q.way <= entries[done_idx].victim_way;
+      load_pass_q.cores <= entries[done_idx].snooped;
+      load_pass_q.has_data <= entries[done_idx].has_data;
+      load_pass_q.dirty <= entries[done_idx].dirty;
+      load_pass_q.poison <= entries[done_idx].poison;
+    end
+  end
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_done
+    logic [NUM_TRK-1:0] slot_trk_onehot;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        slot_valid_q[b] <= 1'b0;
+        slot_q[b] <= '0;
+      end else if (load_valid_q && load_bank_q == bank_t'(b)) begin
+        slot_valid_q[b] <= 1'b1;
+        slot_q[b] <= load_pass_q;
+        slot_q[b].data <= load_pass_q.has_data ? ram_rdata : '0;
+      end else if (done_ready[b]) begin
+        slot_valid_q[b] <= 1'b0;
+      end
+    end
+
+    assign slot_trk_onehot = NUM_TRK'(1) << slot_q[b].trk;
+    assign done_sent_bank[b] = (slot_valid_q[b] && done_ready[b]) ? slot_trk_onehot : '0;
+    assign done_valid[b] = slot_valid_q[b];
+    assign done_pass[b] = slot_q[b];
+  end
+
+  always_comb begin
+    replay_load = '0;
+    done_sent   = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      replay_load = replay_load | replay_load_bank[b];
+      done_sent   = done_sent | done_sent_bank[b];
+    end
+  end
+
+endmodule

@@ -1,0 +1,93 @@
+include tools/tools.mk
+
+VERILATOR ?= verilator
+SLANG ?= slang
+PYTHON ?= python3
+JOBS ?= $(shell nproc)
+BUILD := build
+
+RTL_FULL := rtl/bd_l2.f
+RTL_REDUCED := rtl/bd_l2_reduced.f
+LINT_WAIVERS := rtl/lint_waivers.vlt
+
+.PHONY: all ci lint lint-full lint-reduced test elab elab-full elab-reduced model mutants synth clean
+
+all: lint test elab
+
+ci: lint test elab mutants
+
+lint: lint-full lint-reduced
+
+lint-full:
+	$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) -f $(RTL_FULL) -f dv/models/models.f --top-module bd_l2
+	$(SLANG) -q -f $(RTL_FULL) -f dv/models/models.f --top bd_l2
+
+lint-reduced:
+	$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) -DBD_REDUCED -f $(RTL_REDUCED) -f dv/models/models.f --top-module bd_l2
+	$(SLANG) -q -f $(RTL_REDUCED) -f dv/models/models.f --top bd_l2
+
+test:
+	SIM_CMD='$(SIM_CMD)' $(PYTHON) dv/run_tests.py --jobs $(JOBS) --logs $(BUILD)/test
+
+elab: elab-full elab-reduced
+
+elab-full:
+	$(ELAB_CMD) --top bd_l2 --ours dv/models/models_blackbox.sv -f $(RTL_FULL)
+
+elab-reduced:
+	$(ELAB_CMD) --top bd_l2 --ours dv/models/models_blackbox.sv -f $(RTL_REDUCED)
+
+model:
+	$(MAKE) -C model BUILD=$(abspath $(BUILD))/model
+
+mutants:
+	SIM_CMD='$(SIM_CMD)' $(PYTHON) dv/mutants/run_mutants.py --ci
+
+clean:
+	rm -rf $(BUILD)
+
+# synthesis and layout
+include syn/asap7.mk
+
+SYN_BUILD := $(BUILD)/syn
+PNR_BUILD := $(BUILD)/pnr
+SYN_SDC := syn/bd_l2.sdc
+SYN_PATHS ?= 20
+UNIT ?= bd_bank
+PNR_UNITS ?= bd_wbb
+
+# $(1) top, $(2) file list, $(3) folder
+synthesize = mkdir -p $(3) && \
+	SYNTH_TOP=$(1) SYNTH_FILES=$(2) SYNTH_OUT=$(3) SYNTH_SDC=$(SYN_SDC) \
+	SYNTH_LIBS='$(ASAP7_WC_LIBS)' SYNTH_MACRO_LIBS='$(MACRO_LIBS)' \
+	SYNTH_LEFS='$(ASAP7_TECH_LEF) $(ASAP7_SC_LEF) $(MACRO_LEFS)' \
+	SYNTH_RC_FILE=$(ASAP7_RC) SYNTH_DONT_USE='$(ASAP7_DONT_USE)' \
+	SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_PATHS=$(SYN_PATHS) \
+	$(SYNTH_CMD) > $(3)/synth.log 2>&1 || { tail -n 20 $(3)/synth.log; exit 1; }; \
+	$(SYNTH_SUMMARY) $(3) --log $(3)/synth.log > $(3)/summary.txt; \
+	status=$$?; cat $(3)/summary.txt; exit $$status
+
+.PHONY: synth synth-full synth-reduced synth-unit pnr
+
+synth: synth-full synth-reduced
+
+synth-full:
+	$(call synthesize,bd_l2,$(RTL_FULL),$(SYN_BUILD)/full)
+
+synth-reduced:
+	$(call synthesize,bd_l2,$(RTL_REDUCED),$(SYN_BUILD)/reduced)
+
+synth-unit:
+	$(call synthesize,$(UNIT),$(RTL_FULL),$(SYN_BUILD)/$(UNIT))
+
+# layout of each unit in PNR_UNITS from its own synthesis
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+
+pnr-%:
+	$(call synthesize,$*,$(RTL_FULL),$(SYN_BUILD)/$*)
+	mkdir -p $(PNR_BUILD)/$*
+	$(MAKE) -C $(PNR_BUILD)/$* -f $(FLOW_HOME)/Makefile \
+		DESIGN_CONFIG=$(abspath syn/pnr/config.mk) \
+		PNR_TOP=$* PNR_NETLIST=$(abspath $(SYN_BUILD)/$*/$*.v) \
+		NUM_CORES=$(PNR_THREADS) $(PNR_FLOW_ARGS) \
+		> $(PNR_BUILD)/$*/flow.log 2>&1 || { tail -n 30 $(PNR_BUILD)/$*/flow.log; exit 1; }

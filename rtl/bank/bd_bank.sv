@@ -339,7 +339,8 @@ module bd_bank
     p1_hit_way = '0;
     for (int w = 0; w < NUM_WAYS; w++) begin
       p1_match[w] = (p1_tags[w] == p1_tag) && (p1_dir[w].state != CL_I);
-      p1_busy[w] = p1_dir[w].busy;
+      // a way whose line another transaction holds is never a victim
+      p1_busy[w] = p1_dir[w].busy || lookup.trk_locked_ways[w] || lookup.fwd_locked_ways[w];
       p1_invalid[w] = p1_dir[w].state == CL_I;
       p1_no_l1[w] = p1_dir[w].sharers == '0;
     end

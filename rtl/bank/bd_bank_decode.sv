@@ -102,6 +102,7 @@ module bd_bank_decode
 
   always_comb begin
     evt = '0;
+    evt.way = hit_way;
     evt.addr = pass.addr;
     evt.trk = pass.trk;
     evt.rac = pass.rac;

@@ -47,6 +47,7 @@ module bd_fwd
   wbb_idx_t wbb_q[NUM_FWD];
   msg_type_e rsp_type_q[NUM_FWD];
   logic [NUM_FWD-1:0] recalling_q;
+  way_t recall_way_q[NUM_FWD];
   logic [NUM_FWD-1:0] woken_q;
   logic [NUM_FWD-1:0] rc_data_q;
   logic [NUM_FWD-1:0] ans_ok_q;
@@ -69,6 +70,7 @@ module bd_fwd
   line_addr_t lk_addr[NUM_BANKS];
   logic [NUM_BANKS-1:0] lk_hit;
   fwd_idx_t lk_owner[NUM_BANKS];
+  logic [NUM_BANKS-1:0][NUM_WAYS-1:0] lk_ways;
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     assign ev_valid[b] = evt[b].valid;
@@ -84,6 +86,7 @@ module bd_fwd
     assign lk_addr[b] = lookup[b].addr;
     assign lookup[b].fwd_hit = lk_hit[b];
     assign lookup[b].fwd_owner = lk_owner[b];
+    assign lookup[b].fwd_locked_ways = lk_ways[b];
   end
 
   logic snp_ready[NUM_CORES];
@@ -107,11 +110,22 @@ module bd_fwd
     for (int b = 0; b < NUM_BANKS; b++) begin
       lk_hit[b]   = 1'b0;
       lk_owner[b] = '0;
+      lk_ways[b]  = '0;
       for (int f = NUM_FWD - 1; f >= 0; f--) begin
         if (recalling_q[f] && addr_q[f] == lk_addr[b]) begin
           lk_hit[b]   = 1'b1;
           lk_owner[b] = FWD_W'(f);
         end
+        if (recalling_q[f] && addr_bank(
+                addr_q[f]
+            ) == addr_bank(
+                lk_addr[b]
+            ) && addr_set(
+                addr_q[f]
+            ) == addr_set(
+                lk_addr[b]
+            ))
+          lk_ways[b][recall_way_q[f]] = 1'b1;
       end
     end
   end
@@ -656,6 +670,7 @@ module bd_fwd
         snp_todo_q[f] <= '0;
         snp_pend_q[f] <= '0;
         recall_cores_q[f] <= '0;
+        recall_way_q[f] <= '0;
         wbb_q[f] <= '0;
         rsp_type_q[f] <= MSG_NONE;
       end
@@ -715,6 +730,7 @@ module bd_fwd
               snp_todo_q[ev[b].fwd] <= ev[b].cores;
               snp_pend_q[ev[b].fwd] <= '0;
               recall_cores_q[ev[b].fwd] <= ev[b].cores;
+              recall_way_q[ev[b].fwd] <= ev[b].way;
               rc_data_q[ev[b].fwd] <= 1'b0;
             end
             FWDR_DATA: begin

@@ -7,8 +7,10 @@ interface bd_lookup_if;
   trk_idx_t trk_owner;
   logic trk_remote;
   logic trk_mergeable;
+  logic [NUM_WAYS-1:0] trk_locked_ways;
   logic fwd_hit;
   fwd_idx_t fwd_owner;
+  logic [NUM_WAYS-1:0] fwd_locked_ways;
   logic wbb_hit;
   wbb_idx_t wbb_idx;
   modport bank(
@@ -18,8 +20,10 @@ interface bd_lookup_if;
       input trk_owner,
       input trk_remote,
       input trk_mergeable,
+      input trk_locked_ways,
       input fwd_hit,
       input fwd_owner,
+      input fwd_locked_ways,
       input wbb_hit,
       input wbb_idx
   );
@@ -29,8 +33,9 @@ interface bd_lookup_if;
       output trk_hit,
       output trk_owner,
       output trk_remote,
-      output trk_mergeable
+      output trk_mergeable,
+      output trk_locked_ways
   );
-  modport fwd(input valid, input addr, output fwd_hit, output fwd_owner);
+  modport fwd(input valid, input addr, output fwd_hit, output fwd_owner, output fwd_locked_ways);
   modport wbb(input valid, input addr, output wbb_hit, output wbb_idx);
 endinterface

@@ -129,7 +129,10 @@ module bd_tracker
         end
         if (evt_valid[b] && evt_data[b].kind == EVT_FILL_DONE &&
             entries[e].state == TRK_MERGED && entries[e].merge_owner == evt_data[b].trk)
+        begin
           ctl[e].fill_merged = 1'b1;
+          ctl[e].fill_way = evt_data[b].way;
+        end
         if (handoff_bank[b][e]) ctl[e].handoff = 1'b1;
         if (main_done_bank[b][e]) ctl[e].release_main_done = 1'b1;
         if (victim_done_bank[b][e]) ctl[e].release_victim_done = 1'b1;
@@ -154,8 +157,12 @@ module bd_tracker
     );
 
     assign alloc.busy[e] = entries[e].state != TRK_IDLE;
+    // a filling RAC entry may already have answered its readers, which can then
+    // send their GrantAck and reuse the ID before the fill pass grants the entry
     assign alloc.await_ack[e] = (entries[e].state == TRK_GRANTED) ||
-        (entries[e].state == TRK_RELEASE);
+        (entries[e].state == TRK_RELEASE) ||
+        ((entries[e].state == TRK_MISS) && wake.rac_filling[e]) ||
+        ((entries[e].state == TRK_MERGED) && wake.rac_filling[entries[e].merge_owner]);
   end
 
   // release engines and late waiters, one per bank

@@ -52,6 +52,7 @@ module bd_trk_entry
         EVT_GRANT: begin
           if (from_decode) begin
             d.state = TRK_GRANTED;
+            d.way = evt.way;
             d.reserved = 1'b0;
           end
         end
@@ -78,6 +79,7 @@ module bd_trk_entry
         EVT_SNOOP: begin
           if (from_decode) begin
             d.state = TRK_SNOOP;
+            d.way = evt.way;
             d.reserved = 1'b0;
             d.pending = evt.cores;
             d.unsent = evt.cores;
@@ -93,6 +95,7 @@ module bd_trk_entry
         EVT_MISS: begin
           if (from_decode) begin
             d.state = TRK_MISS;
+            d.way = evt.way;
             d.reserved = 1'b0;
             d.msg_type = evt.msg_type;
             d.has_data = 1'b0;
@@ -122,7 +125,10 @@ module bd_trk_entry
           end
         end
         EVT_FILL_DONE: begin
-          if (q.state == TRK_MISS) d.state = TRK_GRANTED;
+          if (q.state == TRK_MISS) begin
+            d.state = TRK_GRANTED;
+            d.way   = evt.way;
+          end
         end
         EVT_RETRY: begin
           // the pass that was refused follows from the entry's own state
@@ -142,7 +148,10 @@ module bd_trk_entry
     end
 
     // readers merged on a fill
-    if (ctl.fill_merged && q.state == TRK_MERGED) d.state = TRK_GRANTED;
+    if (ctl.fill_merged && q.state == TRK_MERGED) begin
+      d.state = TRK_GRANTED;
+      d.way   = ctl.fill_way;
+    end
 
     // grant acknowledged
     if (ctl.grant_ack && q.state == TRK_GRANTED) begin

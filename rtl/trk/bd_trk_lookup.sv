@@ -15,6 +15,7 @@ module bd_trk_lookup
   logic [NUM_TRK-1:0] held_reserved;
   trk_idx_t owner;
   logic owner_main;
+  logic [NUM_WAYS-1:0] locked_ways;
 
   // address match against every lock
   always_comb begin
@@ -26,6 +27,27 @@ module bd_trk_lookup
       held_reserved[e] = entries[e].reserved && main_match[e];
     end
   end
+
+  // ways of the looked-up set that a lock holds, kept out of victim choice
+  always_comb begin
+    locked_ways = '0;
+    for (int e = 0; e < NUM_TRK; e++) begin
+      if (holds_line(
+              entries[e].state, entries[e].release_main
+          ) && same_set(
+              entries[e].addr, lookup.addr
+          ))
+        locked_ways[entries[e].way] = 1'b1;
+      if (holds_victim(
+              entries[e].vstate, entries[e].release_victim
+          ) && same_set(
+              entries[e].victim_addr, lookup.addr
+          ))
+        locked_ways[entries[e].victim_way] = 1'b1;
+    end
+  end
+
+  assign lookup.trk_locked_ways = locked_ways;
 
   // a real lock outranks a reservation for a woken waiter
   assign owner = (held_locked != '0) ? first_index(held_locked) : first_index(held_reserved);

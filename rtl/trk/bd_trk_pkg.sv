@@ -39,6 +39,7 @@ package bd_trk_pkg;
     core_req_op_e op;
     line_addr_t addr;
     bank_t bank;
+    way_t way;
     msg_type_e msg_type;
     logic reserved;
     logic release_main;
@@ -67,6 +68,7 @@ package bd_trk_pkg;
     logic wait_take;
     logic wbb_take;
     logic fill_merged;
+    way_t fill_way;
     logic grant_ack;
     logic handoff;
     logic release_main_done;
@@ -100,6 +102,13 @@ package bd_trk_pkg;
   function automatic logic holds_victim(input vic_state_e vstate, input logic release_victim);
     holds_victim = release_victim || (vstate != VIC_NONE);
   endfunction
+
+  // verilator lint_off UNUSEDSIGNAL
+  // only the bank and set bits of the two addresses are compared
+  function automatic logic same_set(input line_addr_t a, input line_addr_t b);
+    same_set = (addr_bank(a) == addr_bank(b)) && (addr_set(a) == addr_set(b));
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   function automatic logic [TRK_W-1:0] first_index(input logic [NUM_TRK-1:0] vector);
     first_index = '0;

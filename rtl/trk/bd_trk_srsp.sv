@@ -26,6 +26,7 @@ module bd_trk_srsp
   logic [NUM_CORES-1:0] is_snp;
   logic [NUM_CORES-1:0] is_data;
   logic [NUM_CORES-1:0] is_gack;
+  logic [NUM_CORES-1:0] gack_wait;
   logic [NUM_CORES-1:0] snp_ok;
   logic [NUM_CORES-1:0] gack_ok;
   logic [NUM_CORES-1:0] bad;
@@ -64,7 +65,14 @@ module bd_trk_srsp
       gack_ok[c] = (entries[gack_entry[c]].state == TRK_GRANTED) &&
           (entries[gack_entry[c]].addr == srsp[c].addr);
 
-      bad[c] = srsp_valid[c] && ((is_snp[c] && !snp_ok[c]) || (is_gack[c] && !gack_ok[c]));
+      // the RAC answers from its buffer while the fill pass is still in the bank, so a
+      // GrantAck can arrive before the entry is granted: it is held until then
+      gack_wait[c] = srsp_valid[c] && is_gack[c] && ((entries[gack_entry[c]].state == TRK_MISS) ||
+          (entries[gack_entry[c]].state == TRK_MERGED)) &&
+          (entries[gack_entry[c]].addr == srsp[c].addr);
+
+      bad[c] = srsp_valid[c] && ((is_snp[c] && !snp_ok[c]) ||
+          (is_gack[c] && !gack_ok[c] && !gack_wait[c]));
       wants_write[c] = srsp_valid[c] && is_data[c] && snp_ok[c];
     end
   end
@@ -85,7 +93,8 @@ module bd_trk_srsp
   // a response waits only for the buffer write port or for its core's error slot
   always_comb begin
     for (int c = 0; c < NUM_CORES; c++) begin
-      srsp_ready[c] = (!wants_write[c] || write_gnt[c]) && (!bad[c] || !err_pending_q[c]);
+      srsp_ready[c] = (!wants_write[c] || write_gnt[c]) && (!bad[c] || !err_pending_q[c]) &&
+          !gack_wait[c];
       fire[c] = srsp_valid[c] && srsp_ready[c];
     end
   end

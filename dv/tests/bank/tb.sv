@@ -173,6 +173,9 @@ module tb;
     lookup_if.fwd_owner = '0;
     lookup_if.wbb_hit = 1'b0;
     lookup_if.wbb_idx = '0;
+    // locked ways are not modelled here, so every way stays a victim candidate
+    lookup_if.trk_locked_ways = '0;
+    lookup_if.fwd_locked_ways = '0;
     for (int i = 0; i < POOL; i++) begin
       if (pool_vis[i] == lookup_if.addr) begin
         lookup_if.trk_hit = look_vis[i].trk_hit;

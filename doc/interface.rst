@@ -400,7 +400,9 @@ Cluster transactions
 
 A request from a core that the L2 cannot serve with its own permission is sent
 to the home: GetS for RdS of a line the cluster does not hold, GetX for RdX or
-Upg of a line it does not hold, Upg for RdX or Upg of a line it holds in S.
+Upg of a line it does not hold, and for RdX of a line it holds in S (the core
+has no copy, so it needs the data), Upg for an Upg of a line the cluster holds
+in S from a core that still holds it in S.
 The home answers exactly one of Data, GrantX or Nack per attempt. After a
 Nack the cluster retries after a random delay from a window that starts at
 ``BACKOFF_BASE`` cycles and doubles per attempt up to 256, with the attempt

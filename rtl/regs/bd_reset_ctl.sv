@@ -120,8 +120,9 @@ module bd_reset_ctl
 
   assign init.sweep_valid = (state_q == ST_SWEEP) && rst_n;
   assign init.sweep_set   = set_t'(sweep_q);
-  assign init.fabric_open = fabric_open_q;
-  assign init.ports_open  = ports_open_q;
+  // the reset is synchronous, so the ports are also closed in the first cycle it is asserted
+  assign init.fabric_open = fabric_open_q && rst_n;
+  assign init.ports_open  = ports_open_q && rst_n;
 
   // report a stale or misrouted ack, a duplicate of the current one is dropped quietly
   always_ff @(posedge clk) begin

@@ -57,7 +57,7 @@ UNIT ?= bd_bank
 PNR_UNITS ?= bd_wbb
 
 # $(1) top, $(2) file list, $(3) folder
-synthesize = mkdir -p $(3) && \
+synthesize = @echo "synthesis of $(1) from $(2) in $(3)"; mkdir -p $(3) && \
 	SYNTH_TOP=$(1) SYNTH_FILES=$(2) SYNTH_OUT=$(3) SYNTH_SDC=$(SYN_SDC) \
 	SYNTH_LIBS='$(ASAP7_WC_LIBS)' SYNTH_MACRO_LIBS='$(MACRO_LIBS)' \
 	SYNTH_LEFS='$(ASAP7_TECH_LEF) $(ASAP7_SC_LEF) $(MACRO_LEFS)' \
@@ -81,13 +81,34 @@ synth-unit:
 	$(call synthesize,$(UNIT),$(RTL_FULL),$(SYN_BUILD)/$(UNIT))
 
 # layout of each unit in PNR_UNITS from its own synthesis
+layout = $(MAKE) -C $(PNR_BUILD)/$(1) -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(abspath syn/pnr/config.mk) \
+	PNR_TOP=$(1) PNR_NETLIST=$(abspath $(SYN_BUILD)/$(1)/$(1).v) \
+	NUM_CORES=$(PNR_THREADS) $(PNR_FLOW_ARGS)
+
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 
 pnr-%:
 	$(call synthesize,$*,$(RTL_FULL),$(SYN_BUILD)/$*)
 	mkdir -p $(PNR_BUILD)/$*
-	$(MAKE) -C $(PNR_BUILD)/$* -f $(FLOW_HOME)/Makefile \
-		DESIGN_CONFIG=$(abspath syn/pnr/config.mk) \
-		PNR_TOP=$* PNR_NETLIST=$(abspath $(SYN_BUILD)/$*/$*.v) \
-		NUM_CORES=$(PNR_THREADS) $(PNR_FLOW_ARGS) \
-		> $(PNR_BUILD)/$*/flow.log 2>&1 || { tail -n 30 $(PNR_BUILD)/$*/flow.log; exit 1; }
+	$(call layout,$*) > $(PNR_BUILD)/$*/flow.log 2>&1 || \
+		{ tail -n 30 $(PNR_BUILD)/$*/flow.log; exit 1; }
+	$(call layout,$*) run RUN_SCRIPT=$(abspath syn/pnr/report.tcl) RUN_LOG_NAME_STEM=signoff \
+		> $(PNR_BUILD)/$*/signoff.log 2>&1; \
+	status=$$?; sed -n '/^corner /,$$p' $(PNR_BUILD)/$*/signoff.log; exit $$status
+
+# equivalence of a unit's synthesized and routed netlists with its RTL
+EQ_BUILD := $(BUILD)/eq
+EQ_UNIT ?= bd_wbb
+EQ_ROUTED := $(PNR_BUILD)/$(EQ_UNIT)/results/asap7/$(EQ_UNIT)/base/6_final.v
+equivalence = EQ_FILES=$(RTL_FULL) EQ_LIBS='$(ASAP7_WC_LIBS)' EQ_MACRO_LIBS='$(MACRO_LIBS)' \
+	EQ_THREADS=$(SYNTH_THREADS) $(EQ_CMD) $(EQ_UNIT) $(1) $(SYN_BUILD)/$(EQ_UNIT)/stages $(2)
+
+.PHONY: eqcheck eqcheck-routed
+
+eqcheck:
+	$(call synthesize,$(EQ_UNIT),$(RTL_FULL),$(SYN_BUILD)/$(EQ_UNIT))
+	$(call equivalence,$(SYN_BUILD)/$(EQ_UNIT)/$(EQ_UNIT).v,$(EQ_BUILD)/$(EQ_UNIT)/synth)
+
+eqcheck-routed: pnr-$(EQ_UNIT)
+	$(call equivalence,$(EQ_ROUTED),$(EQ_BUILD)/$(EQ_UNIT)/routed)

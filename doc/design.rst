@@ -155,7 +155,10 @@ Pass decode in P2
 
 The P1 lookup tells whether the line is locked by a tracker entry, locked by a
 forward entry, in a remote phase, mergeable (a GetS of an RdS owner pending at
-the home), or in the write-back buffer. "Held" below means locked by any
+the home), or in the write-back buffer. It also returns the ways of the set
+that a tracker or forward entry holds (``trk_locked_ways``,
+``fwd_locked_ways``), which victim choice treats as busy, so a line that is
+being snooped, granted or recalled is never evicted under its owner. "Held" below means locked by any
 other entry. "Others" means the sharer vector without the requester.
 
 .. list-table:: ``PASS_REQ`` (new request or replay)
@@ -313,6 +316,14 @@ cluster's state for the line satisfies (RdS when the cluster holds S, E or M,
 any request when it holds E or M) and ahead of the rest. An entry waiting for
 a write-back buffer entry replays when an entry of its bank retires. An entry
 told ``EVT_RETRY`` replays after eight cycles.
+
+The RAC answers a fill's readers from its line buffer while the fill pass is
+still in the bank, so a reader's GrantAck can arrive before the entry is
+granted. Such a GrantAck (for a missing or merged entry with a matching
+address) is held in the core's SRSP queue until ``EVT_FILL_DONE`` grants the
+entry. For the same reason an entry whose RAC entry is filling counts as
+awaiting its GrantAck, so a request that reuses its ID is held in ingress and
+not refused.
 
 A snoop response counts only when its core's bit is set in the entry's
 pending-snoop vector and its line address matches. The bit is then cleared.

@@ -1,8 +1,6 @@
 #ifndef BD_L2_REGS_H
 #define BD_L2_REGS_H
 
-/* Bundaberg-L2 APB3 register map: 12-bit byte offsets, 32-bit registers */
-
 #define BD_L2_ID_OFFSET 0x000u
 #define BD_L2_ID_RESET 0x42444C32u
 

@@ -529,7 +529,8 @@ class, and is written to the error log with its syndrome.
      - ``SYN_ADDR_MISMATCH``
      - protocol
    * - type the entry does not expect (GrantX to a GetS or GetX, Data with
-       grant S to a GetX or Upg, a second answer to one attempt)
+       grant S to a GetX or Upg, Data with grant 0 or M to a GetS, a second
+       answer to one attempt)
      - ``SYN_UNEXPECTED``
      - protocol
    * - forward illegal for the line's state (table below)
@@ -621,7 +622,12 @@ reset values. Traffic continues through it. The APB port answers no transfer
 (``apb_pready`` low) while it is asserted.
 
 ``por_n`` resets the epoch counter to 0. It must be asserted with ``rst_n``
-at power-on, and only when the whole chip and its fabric are reset.
+at power-on, and only when the whole chip and its fabric are reset. A cache
+reset with ``por_n`` leaves the epoch at 0. A cache reset without it advances
+the epoch by one, modulo 4.
+
+The reset is synchronous, but the ports are closed combinationally, so no port
+accepts a transfer in any cycle in which ``rst_n`` is low.
 
 Registers
 ---------

@@ -1,0 +1,142 @@
+module bd_fabric_model
+  import bd_pkg::*;
+  import bd_tb_pkg::*;
+(
+    input logic clk,
+    input logic por_n,
+
+    input  logic                 fab_req_out_valid,
+    output logic                 fab_req_out_ready,
+    input  logic [FAB_MSG_W-1:0] fab_req_out_msg,
+    input  logic                 fab_rsp_out_valid,
+    output logic                 fab_rsp_out_ready,
+    input  logic [FAB_MSG_W-1:0] fab_rsp_out_msg,
+    input  logic                 fab_dat_out_valid,
+    output logic                 fab_dat_out_ready,
+    input  logic [FAB_DAT_W-1:0] fab_dat_out_msg,
+
+    output logic                 fab_fwd_in_valid,
+    input  logic                 fab_fwd_in_ready,
+    output logic [FAB_MSG_W-1:0] fab_fwd_in_msg,
+    output logic                 fab_rsp_in_valid,
+    input  logic                 fab_rsp_in_ready,
+    output logic [FAB_MSG_W-1:0] fab_rsp_in_msg,
+    output logic                 fab_dat_in_valid,
+    input  logic                 fab_dat_in_ready,
+    output logic [FAB_DAT_W-1:0] fab_dat_in_msg
+);
+
+  tb_msg_t shown[NUM_VNETS];
+  bit showing[NUM_VNETS];
+  bit out_stalled[NUM_VNETS];
+
+  function automatic tb_msg_t from_port(vnet_e vnet, logic [FAB_DAT_W-1:0] bits);
+    /*verilator no_inline_task*/
+    tb_msg_t  msg;
+    fab_msg_t narrow;
+    fab_dat_t wide;
+    msg.vnet  = vnet;
+    msg.due   = 0;
+    msg.fault = 0;
+    if (vnet == VNET_DAT) begin
+      wide = bits;
+      msg.hdr = wide.hdr;
+      msg.data = wide.data;
+      msg.poison = wide.poison;
+      msg.crc = wide.crc;
+    end else begin
+      narrow = bits[FAB_MSG_W-1:0];
+      msg.hdr = narrow.hdr;
+      msg.data = '0;
+      msg.poison = 0;
+      msg.crc = narrow.crc;
+    end
+    return msg;
+  endfunction
+
+  function automatic void take_from_dut(vnet_e vnet, logic [FAB_DAT_W-1:0] bits);
+    tb_msg_t msg;
+    msg = from_port(vnet, bits);
+    if (!check_dut_msg(msg)) return;
+    dut_sent.push_back(msg);
+
+    // the cluster holds a line alone when it sends it, so the data must be the latest
+    if (msg.vnet == VNET_DAT) shadow_check(msg.hdr.addr, msg.data, "dut out");
+    if (msg.hdr.msg_type == MSG_CLRESET) begin
+      dut_epoch = msg.hdr.dst_epoch;
+      dut_registered = 1;
+    end
+    fabric_send(msg);
+  endfunction
+
+  // ready toward the DUT: REQ may wait long, RSP and DAT only for a cycle
+  function automatic bit out_ready(vnet_e vnet);
+    if (vnet == VNET_REQ) return !chance(out_stall_pct);
+    if (out_stalled[vnet]) begin
+      out_stalled[vnet] = 0;
+      return 1;
+    end
+    out_stalled[vnet] = chance(out_stall_pct / 2);
+    return !out_stalled[vnet];
+  endfunction
+
+  function automatic void delivered(vnet_e vnet);
+    if (shown[vnet].fault != 0) faults_delivered++;
+    else if (shown[vnet].hdr.msg_type == MSG_CLRESETACK) cluster_acked = 1;
+    dut_received.push_back(shown[vnet]);
+    showing[vnet] = 0;
+  endfunction
+
+  function automatic void pick(vnet_e vnet);
+    tb_msg_t msg;
+    if (showing[vnet] || chance(in_gap_pct)) return;
+    if (fabric_take(DUT_NODE, vnet, msg)) begin
+      shown[vnet]   = msg;
+      showing[vnet] = 1;
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!por_n) begin
+      for (int v = 0; v < NUM_VNETS; v++) begin
+        showing[v] = 0;
+        out_stalled[v] = 0;
+        for (int n = 0; n < NUM_NODES; n++) bag[n][v].delete();
+      end
+      dut_history.delete();
+      fab_req_out_ready <= 1'b0;
+      fab_rsp_out_ready <= 1'b0;
+      fab_dat_out_ready <= 1'b0;
+      fab_fwd_in_valid  <= 1'b0;
+      fab_rsp_in_valid  <= 1'b0;
+      fab_dat_in_valid  <= 1'b0;
+    end else begin
+      // from the DUT
+      if (fab_req_out_valid && fab_req_out_ready)
+        take_from_dut(VNET_REQ, FAB_DAT_W'(fab_req_out_msg));
+      if (fab_rsp_out_valid && fab_rsp_out_ready)
+        take_from_dut(VNET_RSP, FAB_DAT_W'(fab_rsp_out_msg));
+      if (fab_dat_out_valid && fab_dat_out_ready) take_from_dut(VNET_DAT, fab_dat_out_msg);
+      fab_req_out_ready <= out_ready(VNET_REQ);
+      fab_rsp_out_ready <= out_ready(VNET_RSP);
+      fab_dat_out_ready <= out_ready(VNET_DAT);
+
+      // to the DUT
+      if (fab_fwd_in_valid && fab_fwd_in_ready) delivered(VNET_FWD);
+      if (fab_rsp_in_valid && fab_rsp_in_ready) delivered(VNET_RSP);
+      if (fab_dat_in_valid && fab_dat_in_ready) delivered(VNET_DAT);
+      pick(VNET_FWD);
+      pick(VNET_RSP);
+      pick(VNET_DAT);
+      fab_fwd_in_valid <= showing[VNET_FWD];
+      fab_fwd_in_msg <= {shown[VNET_FWD].hdr, shown[VNET_FWD].crc};
+      fab_rsp_in_valid <= showing[VNET_RSP];
+      fab_rsp_in_msg <= {shown[VNET_RSP].hdr, shown[VNET_RSP].crc};
+      fab_dat_in_valid <= showing[VNET_DAT];
+      fab_dat_in_msg <= {
+        shown[VNET_DAT].hdr, shown[VNET_DAT].data, shown[VNET_DAT].poison, shown[VNET_DAT].crc
+      };
+    end
+  end
+
+endmodule

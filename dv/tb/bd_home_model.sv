@@ -1,0 +1,508 @@
+module bd_home_model
+  import bd_pkg::*;
+  import bd_tb_pkg::*;
+(
+    input logic clk,
+    input logic por_n
+);
+
+  localparam int HOME = 8;
+  localparam int PER_CYCLE = 24;
+  localparam int NUM_ENTRIES = 1 << RAC_W;
+
+  typedef struct {
+    bit busy;
+    int requester;
+    req_tag_t tag;
+    msg_type_e kind;
+    int fwd_target;
+    msg_type_e fwd_type;
+    bit fwd_answered;
+    bit fwd_shared;
+    logic [NUM_CLUSTERS-1:0] inv_wait;
+    bit granted;
+    grant_e grant;
+    bit unblocked;
+    bit putm_from_requester;
+    bit requester_gone;
+    longint unsigned opened;
+  } txn_t;
+
+  typedef struct {
+    int owner;
+    logic [NUM_CLUSTERS-1:0] sharers;
+    line_t data;
+    bit poison;
+    bit reserved;
+    int reserve_cluster;
+    logic [RAC_W-1:0] reserve_entry;
+    txn_t txn;
+  } home_line_t;
+
+  typedef struct {
+    logic [SEQ_W-1:0] seq;
+    line_addr_t addr;
+    req_tag_t tag;
+  } fwd_record_t;
+
+  home_line_t lines[line_addr_t];
+  line_addr_t open_lines[$];
+
+  bit registered[NUM_CLUSTERS];
+  epoch_t epoch[NUM_CLUSTERS];
+  bit seen_req[NUM_CLUSTERS][NUM_ENTRIES];
+  logic [GEN_W+ATTEMPT_W-1:0] last_req[NUM_CLUSTERS][NUM_ENTRIES];
+  bit seen_putm[NUM_CLUSTERS][NUM_ENTRIES];
+  logic [GEN_W+ATTEMPT_W-1:0] last_putm[NUM_CLUSTERS][NUM_ENTRIES];
+  logic [SEQ_W-1:0] next_seq[NUM_CLUSTERS];
+  fwd_record_t fwd_out[NUM_CLUSTERS][$];
+  tb_msg_t fwd_hold[NUM_CLUSTERS][$];
+
+  function automatic txn_t idle_txn();
+    txn_t txn;
+    txn.busy = 0;
+    txn.requester = 0;
+    txn.tag = '0;
+    txn.kind = MSG_NONE;
+    txn.fwd_target = -1;
+    txn.fwd_type = MSG_NONE;
+    txn.fwd_answered = 0;
+    txn.fwd_shared = 0;
+    txn.inv_wait = '0;
+    txn.granted = 0;
+    txn.grant = GRANT_NONE;
+    txn.unblocked = 0;
+    txn.putm_from_requester = 0;
+    txn.requester_gone = 0;
+    txn.opened = 0;
+    return txn;
+  endfunction
+
+  function automatic home_line_t line_of(line_addr_t addr);
+    home_line_t entry;
+    if (lines.exists(addr)) return lines[addr];
+    entry.owner = -1;
+    entry.sharers = '0;
+    entry.data = make_line(addr, 0);
+    entry.poison = 0;
+    entry.reserved = 0;
+    entry.reserve_cluster = 0;
+    entry.reserve_entry = '0;
+    entry.txn = idle_txn();
+    return entry;
+  endfunction
+
+  // the DUT may legally send stale messages only after its own cache reset
+  function automatic void drop(tb_msg_t msg, string why);
+    home_dropped++;
+    if (msg.hdr.src == DUT_NODE && !dut_was_reset)
+      fail("home", $sformatf("dropped (%s): %s", why, msg_text(msg)));
+  endfunction
+
+  function automatic bit newer(logic [GEN_W-1:0] gen, logic [ATTEMPT_W-1:0] attempt,
+                               logic [GEN_W+ATTEMPT_W-1:0] last);
+    logic [GEN_W-1:0] gen_step;
+    logic [ATTEMPT_W-1:0] attempt_step;
+    gen_step = gen - last[ATTEMPT_W+:GEN_W];
+    attempt_step = attempt - last[0+:ATTEMPT_W];
+    if (gen_step != 0) return gen_step < (1 << (GEN_W - 1));
+    return attempt_step != 0 && attempt_step < (1 << (ATTEMPT_W - 1));
+  endfunction
+
+  function automatic void send(msg_type_e msg_type, int dst, line_addr_t addr, req_tag_t tag);
+    fabric_send(make_msg(msg_type, HOME, dst, addr, tag));
+  endfunction
+
+  function automatic void send_data(ref home_line_t entry, input line_addr_t addr, grant_e grant);
+    tb_msg_t msg;
+    msg = make_msg(MSG_DATA, HOME, entry.txn.requester, addr, entry.txn.tag);
+    msg.hdr.grant = grant;
+    msg.data = entry.data;
+    msg.poison = entry.poison;
+    fabric_send(msg);
+    entry.txn.granted = 1;
+    entry.txn.grant   = grant;
+  endfunction
+
+  // forwards are numbered per destination and held while the window is full
+  function automatic void release_forwards(int cluster);
+    while (fwd_hold[cluster].size() > 0) begin
+      tb_msg_t msg;
+      fwd_record_t record;
+      if (fwd_out[cluster].size() > 0 &&
+          SEQ_W'(next_seq[cluster] - fwd_out[cluster][0].seq) >= FWD_WINDOW)
+        break;
+      msg = fwd_hold[cluster].pop_front();
+      msg.hdr.seq = next_seq[cluster];
+      msg.hdr.dst_epoch = epoch[cluster];
+      record.seq = next_seq[cluster];
+      record.addr = msg.hdr.addr;
+      record.tag = msg.hdr.tag;
+      fwd_out[cluster].push_back(record);
+      next_seq[cluster]++;
+      fabric_send(msg);
+    end
+  endfunction
+
+  function automatic void forward(msg_type_e msg_type, int cluster, line_addr_t addr,
+                                  req_tag_t tag);
+    fwd_hold[cluster].push_back(make_msg(msg_type, HOME, cluster, addr, tag));
+    release_forwards(cluster);
+  endfunction
+
+  function automatic bit forward_answered(int cluster, line_addr_t addr, req_tag_t tag);
+    for (int i = 0; i < fwd_out[cluster].size(); i++)
+    if (fwd_out[cluster][i].addr == addr && fwd_out[cluster][i].tag == tag) begin
+      fwd_out[cluster].delete(i);
+      return 1;
+    end
+    for (int i = 0; i < fwd_hold[cluster].size(); i++)
+    if (fwd_hold[cluster][i].hdr.addr == addr && fwd_hold[cluster][i].hdr.tag == tag)
+      fail("home", "answer to a forward that was never sent");
+    return 0;
+  endfunction
+
+  function automatic void grant_after_invalidation(ref home_line_t entry, input line_addr_t addr);
+    if (entry.txn.granted || entry.txn.requester_gone || entry.txn.inv_wait != 0) return;
+    if (entry.txn.kind == MSG_UPG) begin
+      send(MSG_GRANTX, entry.txn.requester, addr, entry.txn.tag);
+      entry.txn.granted = 1;
+      entry.txn.grant   = GRANT_M;
+    end else send_data(entry, addr, GRANT_M);
+  endfunction
+
+  function automatic void invalidate_others(ref home_line_t entry, input line_addr_t addr);
+    logic [NUM_CLUSTERS-1:0] others;
+    others = entry.sharers & ~(NUM_CLUSTERS'(1) << entry.txn.requester);
+    entry.txn.inv_wait = others;
+    for (int c = 0; c < NUM_CLUSTERS; c++) if (others[c]) forward(MSG_INV, c, addr, entry.txn.tag);
+    grant_after_invalidation(entry, addr);
+  endfunction
+
+  function automatic void try_close(ref home_line_t entry, input line_addr_t addr);
+    int requester;
+    if (!entry.txn.busy) return;
+    if (!(entry.txn.unblocked || entry.txn.requester_gone)) return;
+    if (entry.txn.fwd_target >= 0 && !entry.txn.fwd_answered) return;
+    if (entry.txn.inv_wait != 0) return;
+    requester = entry.txn.requester;
+    if (entry.txn.requester_gone) begin
+      entry.owner = -1;
+      if (entry.txn.fwd_shared) entry.sharers = NUM_CLUSTERS'(1) << entry.txn.fwd_target;
+    end else if (entry.txn.kind == MSG_GETS) begin
+      if (entry.txn.fwd_shared) begin
+        entry.owner = -1;
+        entry.sharers = (NUM_CLUSTERS'(1) << entry.txn.fwd_target) |
+            (NUM_CLUSTERS'(1) << requester);
+      end else if (entry.txn.grant == GRANT_E) begin
+        entry.owner   = requester;
+        entry.sharers = '0;
+      end else entry.sharers |= NUM_CLUSTERS'(1) << requester;
+    end else begin
+      entry.owner   = requester;
+      entry.sharers = '0;
+    end
+    if (entry.txn.putm_from_requester) begin
+      entry.owner = -1;
+      entry.sharers &= ~(NUM_CLUSTERS'(1) << requester);
+    end
+    entry.txn.busy = 0;
+  endfunction
+
+  function automatic void take_request(tb_msg_t msg);
+    int cluster;
+    line_addr_t addr;
+    home_line_t entry;
+    msg_type_e kind;
+    logic [RAC_W-1:0] slot;
+    cluster = int'(msg.hdr.src);
+    addr = msg.hdr.addr;
+    slot = msg.hdr.tag.entry;
+    if (cluster >= NUM_CLUSTERS || !registered[cluster] || msg.hdr.tag.cluster != cluster_t'(cluster)
+        || msg.hdr.tag.epoch != epoch[cluster]) begin
+      drop(msg, "epoch or cluster");
+      return;
+    end
+    if (seen_req[cluster][slot] && !newer(
+            msg.hdr.tag.gen, msg.hdr.tag.attempt, last_req[cluster][slot]
+        )) begin
+      drop(msg, "tag not newer");
+      return;
+    end
+    seen_req[cluster][slot] = 1;
+    last_req[cluster][slot] = {msg.hdr.tag.gen, msg.hdr.tag.attempt};
+    entry = line_of(addr);
+
+    // busy or reserved for another requester
+    if (entry.txn.busy || (entry.reserved && !(entry.reserve_cluster == cluster &&
+                                               entry.reserve_entry == slot))) begin
+      send(MSG_NACK, cluster, addr, msg.hdr.tag);
+      home_nacks++;
+      if (msg.hdr.tag.escalated && !entry.reserved) begin
+        entry.reserved = 1;
+        entry.reserve_cluster = cluster;
+        entry.reserve_entry = slot;
+      end
+      lines[addr] = entry;
+      return;
+    end
+    entry.reserved = 0;
+
+    // open the transaction
+    kind = msg.hdr.msg_type;
+    if (kind == MSG_UPG && !(entry.sharers[cluster] && entry.owner < 0)) kind = MSG_GETX;
+    if (entry.owner == cluster) entry.owner = -1;
+    entry.txn = idle_txn();
+    entry.txn.busy = 1;
+    entry.txn.requester = cluster;
+    entry.txn.tag = msg.hdr.tag;
+    entry.txn.kind = kind;
+    entry.txn.fwd_target = -1;
+    entry.txn.opened = cycle;
+    open_lines.push_back(addr);
+    if (entry.owner >= 0) begin
+      entry.txn.fwd_target = entry.owner;
+      entry.txn.fwd_type   = (kind == MSG_GETS) ? MSG_FWDGETS : MSG_FWDGETX;
+      forward(entry.txn.fwd_type, entry.owner, addr, msg.hdr.tag);
+    end else if (kind == MSG_GETS) begin
+      send_data(entry, addr,
+                (entry.sharers & ~(NUM_CLUSTERS'(1) << cluster)) != 0 ? GRANT_S : GRANT_E);
+    end else invalidate_others(entry, addr);
+    lines[addr] = entry;
+  endfunction
+
+  function automatic bit matches_txn(home_line_t entry, tb_msg_t msg);
+    return entry.txn.busy && entry.txn.tag == msg.hdr.tag;
+  endfunction
+
+  function automatic void take_answer(tb_msg_t msg);
+    int cluster;
+    line_addr_t addr;
+    home_line_t entry;
+    cluster = int'(msg.hdr.src);
+    addr = msg.hdr.addr;
+    entry = line_of(addr);
+    if (cluster >= NUM_CLUSTERS || !matches_txn(entry, msg)) begin
+      drop(msg, "no open transaction");
+      return;
+    end
+    case (msg.hdr.msg_type)
+      MSG_UNBLOCK: begin
+        if (cluster != entry.txn.requester || entry.txn.requester_gone || entry.txn.unblocked) begin
+          drop(msg, "Unblock not from the requester");
+          return;
+        end
+        entry.txn.unblocked = 1;
+      end
+      MSG_INVACK: begin
+        if (!entry.txn.inv_wait[cluster] || !forward_answered(cluster, addr, msg.hdr.tag)) begin
+          drop(msg, "InvAck not awaited");
+          return;
+        end
+        entry.txn.inv_wait[cluster] = 0;
+        grant_after_invalidation(entry, addr);
+      end
+      default: begin
+        bit legal;
+        legal = cluster == entry.txn.fwd_target && !entry.txn.fwd_answered;
+        if (msg.hdr.msg_type == MSG_FWDACK) legal &= entry.txn.fwd_type == MSG_FWDGETX;
+        if (msg.hdr.msg_type inside {MSG_SHACK, MSG_SHWB})
+          legal &= entry.txn.fwd_type == MSG_FWDGETS;
+        if (!legal || !forward_answered(cluster, addr, msg.hdr.tag)) begin
+          drop(msg, "forward answer not awaited");
+          return;
+        end
+        entry.txn.fwd_answered = 1;
+        case (msg.hdr.msg_type)
+          MSG_SHWB: begin
+            entry.data = msg.data;
+            entry.poison = msg.poison;
+            entry.txn.fwd_shared = 1;
+          end
+          MSG_SHACK: entry.txn.fwd_shared = 1;
+          MSG_NACKSD: begin
+            entry.owner = -1;
+            if (!entry.txn.requester_gone)
+              send_data(entry, addr, entry.txn.kind == MSG_GETS ? GRANT_E : GRANT_M);
+          end
+          default:   ;
+        endcase
+      end
+    endcase
+    try_close(entry, addr);
+    lines[addr] = entry;
+  endfunction
+
+  function automatic void take_putm(tb_msg_t msg);
+    int cluster;
+    line_addr_t addr;
+    home_line_t entry;
+    logic [RAC_W-1:0] slot;
+    cluster = int'(msg.hdr.src);
+    addr = msg.hdr.addr;
+    slot = msg.hdr.tag.entry;
+    if (cluster >= NUM_CLUSTERS || !registered[cluster] || msg.hdr.tag.cluster != cluster_t'(cluster)
+        || msg.hdr.tag.epoch != epoch[cluster]) begin
+      drop(msg, "epoch or cluster");
+      return;
+    end
+    if (seen_putm[cluster][slot] && !newer(
+            msg.hdr.tag.gen, msg.hdr.tag.attempt, last_putm[cluster][slot]
+        )) begin
+      drop(msg, "PutM tag not newer");
+      return;
+    end
+    seen_putm[cluster][slot] = 1;
+    last_putm[cluster][slot] = {msg.hdr.tag.gen, msg.hdr.tag.attempt};
+    send(MSG_WBACK, cluster, addr, msg.hdr.tag);
+    entry = line_of(addr);
+    if (entry.owner == cluster) begin
+      entry.data   = msg.data;
+      entry.poison = msg.poison;
+      entry.owner  = -1;
+    end else if (entry.txn.busy && entry.txn.requester == cluster && !entry.txn.requester_gone) begin
+      entry.data = msg.data;
+      entry.poison = msg.poison;
+      entry.txn.putm_from_requester = 1;
+    end else home_stale_putm++;
+    lines[addr] = entry;
+  endfunction
+
+  function automatic void take_cluster_reset(tb_msg_t msg);
+    int cluster;
+    req_tag_t tag;
+    cluster = int'(msg.hdr.src);
+    if (cluster >= NUM_CLUSTERS) begin
+      drop(msg, "ClusterReset from a non-cluster");
+      return;
+    end
+    if (!(registered[cluster] && epoch[cluster] == msg.hdr.dst_epoch)) begin
+      registered[cluster] = 1;
+      epoch[cluster] = msg.hdr.dst_epoch;
+      for (int e = 0; e < NUM_ENTRIES; e++) begin
+        seen_req[cluster][e]  = 0;
+        seen_putm[cluster][e] = 0;
+      end
+      next_seq[cluster] = '0;
+      fwd_out[cluster].delete();
+      fwd_hold[cluster].delete();
+      foreach (lines[addr]) begin
+        home_line_t entry;
+        entry = lines[addr];
+        entry.sharers[cluster] = 0;
+        if (entry.owner == cluster) entry.owner = -1;
+        if (entry.reserved && entry.reserve_cluster == cluster) entry.reserved = 0;
+        if (entry.txn.busy) begin
+          if (entry.txn.requester == cluster) entry.txn.requester_gone = 1;
+          // the reset owner answers nothing now: its data is lost and memory serves
+          if (entry.txn.fwd_target == cluster && !entry.txn.fwd_answered) begin
+            entry.txn.fwd_answered = 1;
+            if (!entry.txn.requester_gone && !entry.txn.granted)
+              send_data(entry, addr, entry.txn.kind == MSG_GETS ? GRANT_E : GRANT_M);
+          end
+          if (entry.txn.inv_wait[cluster]) begin
+            entry.txn.inv_wait[cluster] = 0;
+            grant_after_invalidation(entry, addr);
+          end
+          try_close(entry, addr);
+        end
+        lines[addr] = entry;
+      end
+    end
+    tag = '0;
+    tag.cluster = cluster_t'(cluster);
+    tag.epoch = msg.hdr.dst_epoch;
+    begin
+      tb_msg_t ack;
+      ack = make_msg(MSG_CLRESETACK, HOME, cluster, '0, tag);
+      ack.hdr.dst_epoch = msg.hdr.dst_epoch;
+      fabric_send(ack);
+    end
+  endfunction
+
+  function automatic void take(tb_msg_t msg);
+    if (msg.crc != msg_crc(msg)) begin
+      fail("home", $sformatf("bad CRC: %s", msg_text(msg)));
+      return;
+    end
+    if (msg.hdr.dst != HOME) begin
+      fail("home", $sformatf("not for the home: %s", msg_text(msg)));
+      return;
+    end
+    case (msg.hdr.msg_type)
+      MSG_GETS, MSG_GETX, MSG_UPG: take_request(msg);
+      MSG_PUTM: take_putm(msg);
+      MSG_CLRESET: take_cluster_reset(msg);
+      MSG_UNBLOCK, MSG_FWDACK, MSG_SHACK, MSG_SHWB, MSG_INVACK, MSG_NACKSD: take_answer(msg);
+      default: drop(msg, "type the home never takes");
+    endcase
+  endfunction
+
+  function automatic void count_open();
+    int count;
+    line_addr_t still[$];
+    count = 0;
+    foreach (open_lines[i])
+    if (lines.exists(open_lines[i]) && lines[open_lines[i]].txn.busy) begin
+      still.push_back(open_lines[i]);
+      count++;
+      if (cycle - lines[open_lines[i]].txn.opened == longint'(2 * req_bound))
+        fail("home", $sformatf(
+             "transaction on %s open since cycle %0d",
+             hex_addr(
+                 open_lines[i]
+             ),
+             lines[open_lines[i]].txn.opened
+             ));
+    end
+    open_lines = still;
+    home_busy_lines = count;
+  endfunction
+
+  // answers before new requests
+  function automatic bit next_message(output tb_msg_t msg);
+    if (fabric_take(HOME, VNET_RSP, msg)) return 1;
+    if (fabric_take(HOME, VNET_DAT, msg)) return 1;
+    return fabric_take(HOME, VNET_REQ, msg);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!por_n) begin
+      lines.delete();
+      open_lines.delete();
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        registered[c] = 0;
+        epoch[c] = '0;
+        next_seq[c] = '0;
+        fwd_out[c].delete();
+        fwd_hold[c].delete();
+        for (int e = 0; e < NUM_ENTRIES; e++) begin
+          seen_req[c][e]  = 0;
+          seen_putm[c][e] = 0;
+        end
+      end
+    end else begin
+      tb_msg_t msg;
+      int taken;
+      taken = 0;
+      while (taken < PER_CYCLE && next_message(
+          msg
+      )) begin
+        take(msg);
+        taken++;
+      end
+      for (int c = 0; c < NUM_CLUSTERS; c++) release_forwards(c);
+      count_open();
+    end
+  end
+
+  // line and directory view for directed tests
+  function automatic int owner_of(line_addr_t addr);
+    return line_of(addr).owner;
+  endfunction
+
+  function automatic logic [NUM_CLUSTERS-1:0] sharers_of(line_addr_t addr);
+    return line_of(addr).sharers;
+  endfunction
+
+endmodule

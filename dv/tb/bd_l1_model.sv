@@ -1,0 +1,526 @@
+module bd_l1_model
+  import bd_pkg::*;
+  import bd_tb_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input int   core,
+
+    output logic                req_valid,
+    input  logic                req_ready,
+    output logic [         1:0] req_op,
+    output logic [TXN_ID_W-1:0] req_id,
+    output logic [    PA_W-1:0] req_addr,
+
+    input  logic                rsp_valid,
+    output logic                rsp_ready,
+    input  logic [         2:0] rsp_op,
+    input  logic [TXN_ID_W-1:0] rsp_id,
+    input  logic [    PA_W-1:0] rsp_addr,
+    input  logic                rsp_beat,
+    input  logic [  BEAT_W-1:0] rsp_data,
+    input  logic                rsp_poison,
+
+    input  logic                 snp_valid,
+    output logic                 snp_ready,
+    input  logic                 snp_op,
+    input  logic [     PA_W-1:0] snp_addr,
+    input  logic [SNP_TAG_W-1:0] snp_tag,
+
+    output logic                 srsp_valid,
+    input  logic                 srsp_ready,
+    output logic [          1:0] srsp_op,
+    output logic [ TXN_ID_W-1:0] srsp_id,
+    output logic [SNP_TAG_W-1:0] srsp_tag,
+    output logic [     PA_W-1:0] srsp_addr,
+    output logic                 srsp_beat,
+    output logic [   BEAT_W-1:0] srsp_data,
+    output logic                 srsp_poison
+);
+
+  localparam int NUM_IDS = 1 << TXN_ID_W;
+  string name;
+
+  typedef struct {
+    bit active;
+    bit sent;
+    bit granted;
+    bit late;
+    core_req_op_e op;
+    line_addr_t addr;
+    bit store;
+    longint unsigned created;
+    longint unsigned handshake;
+  } request_t;
+
+  typedef struct {
+    cl_state_e state;
+    bit wb;
+    bit busy;
+    line_t data;
+  } line_entry_t;
+
+  typedef struct {
+    core_srsp_op_e op;
+    txn_id_t id;
+    snp_tag_t tag;
+    line_addr_t addr;
+    line_t data;
+  } srsp_item_t;
+
+  logic req_valid_q;
+  logic rsp_ready_q;
+  logic snp_ready_q;
+  logic srsp_valid_q;
+
+  // no transfer in either direction while the cache is in reset
+  assign req_valid  = req_valid_q && rst_n;
+  assign rsp_ready  = rsp_ready_q && rst_n;
+  assign snp_ready  = snp_ready_q && rst_n;
+  assign srsp_valid = srsp_valid_q && rst_n;
+
+  request_t requests[NUM_IDS];
+  line_entry_t lines[line_addr_t];
+  int send_queue[$];
+  srsp_item_t srsp_queue[$];
+
+  bit req_shown;
+  int req_current;
+  bit srsp_shown;
+  bit srsp_second;
+  bit rsp_half;
+  core_rsp_op_e rsp_first_op;
+  txn_id_t rsp_first_id;
+  line_addr_t rsp_first_addr;
+  beat_t rsp_first_data;
+  int rsp_first_latency;
+  int snp_stall;
+
+  function automatic line_entry_t line_of(line_addr_t addr);
+    line_entry_t entry;
+    if (lines.exists(addr)) return lines[addr];
+    entry.state = CL_I;
+    entry.wb = 0;
+    entry.busy = 0;
+    entry.data = '0;
+    return entry;
+  endfunction
+
+  function automatic void put_line(line_addr_t addr, line_entry_t entry);
+    if (entry.state == CL_I && !entry.wb && !entry.busy) lines.delete(addr);
+    else lines[addr] = entry;
+  endfunction
+
+  function automatic void change_state(line_addr_t addr, cl_state_e state);
+    line_entry_t entry;
+    entry = line_of(addr);
+    note(name, $sformatf("%s %s -> %s", hex_addr(addr), entry.state.name(), state.name()));
+    entry.state = state;
+    put_line(addr, entry);
+    set_state(core, addr, state);
+  endfunction
+
+  function automatic void push_srsp(core_srsp_op_e op, txn_id_t id, snp_tag_t tag, line_addr_t addr,
+                                    line_t data);
+    srsp_item_t item;
+    item.op   = op;
+    item.id   = id;
+    item.tag  = tag;
+    item.addr = addr;
+    item.data = data;
+    srsp_queue.push_back(item);
+  endfunction
+
+  function automatic int free_id();
+    int free[$];
+    for (int i = 0; i < NUM_IDS; i++) if (!requests[i].active) free.push_back(i);
+    if (free.size() == 0) return -1;
+    return free[rnd(free.size())];
+  endfunction
+
+  function automatic bit issue(core_req_op_e op, line_addr_t addr, bit store);
+    int id;
+    line_entry_t entry;
+    id = free_id();
+    if (id < 0) return 0;
+    note(name, $sformatf("%s %s id %0d", hex_addr(addr), op.name(), id));
+    requests[id].active = 1;
+    requests[id].sent = 0;
+    requests[id].granted = 0;
+    requests[id].late = 0;
+    requests[id].op = op;
+    requests[id].addr = addr;
+    requests[id].store = store;
+    requests[id].created = cycle;
+    entry = line_of(addr);
+    entry.busy = 1;
+    put_line(addr, entry);
+    send_queue.push_back(id);
+    l1_busy[core]++;
+    return 1;
+  endfunction
+
+  // dirty lines are written back, clean ones dropped silently
+  function automatic void evict(line_addr_t addr);
+    line_entry_t entry;
+    entry = line_of(addr);
+    if (entry.state == CL_M) begin
+      note(name, $sformatf("%s WbData", hex_addr(addr)));
+      push_srsp(SRSP_WBDATA, '0, '0, addr, entry.data);
+      entry.wb = 1;
+      put_line(addr, entry);
+      l1_wb[core]++;
+    end
+    if (entry.state != CL_I) change_state(addr, CL_I);
+  endfunction
+
+  // one load, store or eviction; returns 0 when it has to wait
+  function automatic bit act(cmd_kind_e kind, line_addr_t addr);
+    line_entry_t entry;
+    entry = line_of(addr);
+    if (entry.busy || entry.wb) return 0;
+    case (kind)
+      CMD_LOAD: begin
+        if (entry.state != CL_I) begin
+          shadow_check(addr, entry.data, name);
+          return 1;
+        end
+        return issue(REQ_RDS, addr, 0);
+      end
+      CMD_STORE: begin
+        if (entry.state == CL_E) change_state(addr, CL_M);
+        entry = line_of(addr);
+        if (entry.state == CL_M) begin
+          entry.data = shadow_store(addr);
+          put_line(addr, entry);
+          note(name, $sformatf("%s store %0d", hex_addr(addr), store_count));
+          return 1;
+        end
+        if (entry.state == CL_S) return issue(REQ_UPG, addr, 1);
+        return issue(REQ_RDX, addr, 1);
+      end
+      default: begin
+        evict(addr);
+        return 1;
+      end
+    endcase
+  endfunction
+
+  // a grant has arrived
+  function automatic void install(core_rsp_op_e op, txn_id_t id, line_addr_t addr, line_t data,
+                                  bit poison, int first_beat);
+    line_entry_t entry;
+    cl_state_e state;
+    rsp_rec_t record;
+    bit legal;
+    if (!requests[id].active || !requests[id].sent || requests[id].granted) begin
+      fail(name, $sformatf("%s with id %0d, which has no request waiting", op.name(), id));
+      return;
+    end
+    if (requests[id].addr != addr) begin
+      fail(name, $sformatf(
+           "%s id %0d for %s, request was for %s",
+           op.name(),
+           id,
+           hex_addr(
+               addr
+           ),
+           hex_addr(
+               requests[id].addr
+           )
+           ));
+      return;
+    end
+    case (requests[id].op)
+      REQ_RDS: legal = op inside {RSP_DATAS, RSP_DATAE};
+      REQ_RDX: legal = op == RSP_DATAM;
+      default: legal = op inside {RSP_GRANTX, RSP_DATAM};
+    endcase
+    if (!legal)
+      fail(name, $sformatf("%s answers %s for %s", op.name(), requests[id].op.name(), hex_addr(addr)
+           ));
+    if (poison) fail(name, $sformatf("poisoned %s for %s", op.name(), hex_addr(addr)));
+    entry = line_of(addr);
+    if (op == RSP_GRANTX) begin
+      if (entry.state != CL_S)
+        fail(name, $sformatf(
+             "GrantX for %s, which the core holds in %s", hex_addr(addr), entry.state.name()));
+      data = entry.data;
+    end
+    shadow_check(addr, data, name);
+    case (op)
+      RSP_DATAS: state = CL_S;
+      RSP_DATAE: state = CL_E;
+      default:   state = CL_M;
+    endcase
+    entry.data = data;
+    put_line(addr, entry);
+    change_state(addr, state);
+    note(name, $sformatf("%s %s id %0d", hex_addr(addr), op.name(), id));
+    if (requests[id].store) begin
+      entry = line_of(addr);
+      entry.data = shadow_store(addr);
+      put_line(addr, entry);
+      note(name, $sformatf("%s store %0d", hex_addr(addr), store_count));
+    end
+    requests[id].granted = 1;
+    note_latency(name, int'(cycle - requests[id].created));
+    record.addr = addr;
+    record.op = op;
+    record.first_beat = first_beat;
+    l1_rsp_log[core].push_back(record);
+    if (first_beat > first_beat_max) first_beat_max = first_beat;
+    responses_delivered++;
+    push_srsp(SRSP_GRANTACK, id, '0, addr, '0);
+    if (l1_mode == MODE_STREAM) evict(addr);
+  endfunction
+
+  function automatic void take_response();
+    core_rsp_op_e op;
+    line_addr_t   addr;
+    line_entry_t  entry;
+    op   = core_rsp_op_e'(rsp_op);
+    addr = rsp_addr[PA_W-1:LINE_OFFSET_W];
+    if (rsp_addr[LINE_OFFSET_W-1:0] != 0)
+      fail(name, $sformatf("response address %h has offset bits set", rsp_addr));
+    if (rsp_half && (op != rsp_first_op || rsp_beat != 1'b1)) begin
+      fail(name, $sformatf(
+           "%s beat %0d between the beats of %s", op.name(), rsp_beat, rsp_first_op.name()));
+      rsp_half = 0;
+    end
+    case (op)
+      RSP_WBACK: begin
+        if (rsp_beat != 1'b0 || rsp_id != '0) fail(name, "WbAck with beat or id not 0");
+        entry = line_of(addr);
+        if (!entry.wb) begin
+          fail(name, $sformatf("WbAck for %s, which has no write-back", hex_addr(addr)));
+          return;
+        end
+        entry.wb = 0;
+        put_line(addr, entry);
+        note(name, $sformatf("%s WbAck", hex_addr(addr)));
+        l1_wb[core]--;
+        wback_delivered++;
+      end
+      RSP_GRANTX: begin
+        if (rsp_beat != 1'b0) fail(name, "GrantX with beat 1");
+        install(op, rsp_id, addr, '0, rsp_poison, int'(cycle - requests[rsp_id].handshake));
+      end
+      RSP_DATAS, RSP_DATAE, RSP_DATAM: begin
+        if (!rsp_half) begin
+          if (rsp_beat != 1'b0) begin
+            fail(name, $sformatf("%s beat 1 without beat 0", op.name()));
+            return;
+          end
+          rsp_half = 1;
+          rsp_first_op = op;
+          rsp_first_id = rsp_id;
+          rsp_first_addr = addr;
+          rsp_first_data = rsp_data;
+          rsp_first_latency = int'(cycle - requests[rsp_id].handshake);
+          if (rsp_poison) fail(name, $sformatf("poisoned beat 0 for %s", hex_addr(addr)));
+        end else begin
+          rsp_half = 0;
+          if (rsp_id != rsp_first_id || addr != rsp_first_addr) begin
+            fail(name, "beat 1 with another id or address than beat 0");
+            return;
+          end
+          install(op, rsp_id, addr, {rsp_data, rsp_first_data}, rsp_poison, rsp_first_latency);
+        end
+      end
+      default: fail(name, $sformatf("response opcode %0d", rsp_op));
+    endcase
+  endfunction
+
+  function automatic void take_snoop();
+    line_addr_t addr;
+    line_entry_t entry;
+    core_srsp_op_e answer;
+    addr = snp_addr[PA_W-1:LINE_OFFSET_W];
+    if (snp_addr[LINE_OFFSET_W-1:0] != 0)
+      fail(name, $sformatf("snoop address %h has offset bits set", snp_addr));
+    for (int i = 0; i < NUM_IDS; i++)
+    if (requests[i].active && requests[i].granted && requests[i].addr == addr)
+      fail(name, $sformatf("snoop for %s before its GrantAck was sent", hex_addr(addr)));
+    if (rsp_half && rsp_first_addr == addr)
+      fail(name, $sformatf("snoop for %s between the beats of its data", hex_addr(addr)));
+    entry = line_of(addr);
+    note(name, $sformatf("%s %s tag %0d", hex_addr(addr), snp_op ? "SnpInv" : "SnpShared", snp_tag
+         ));
+    answer = SRSP_SNPACK;
+    if (!entry.wb && entry.state == CL_M) answer = SRSP_SNPACKDATA;
+    push_srsp(answer, '0, snp_tag, addr, answer == SRSP_SNPACKDATA ? entry.data : '0);
+    if (entry.state != CL_I) begin
+      if (snp_op == SNP_INV) change_state(addr, CL_I);
+      else change_state(addr, CL_S);
+    end
+  endfunction
+
+  function automatic void srsp_sent();
+    srsp_item_t item;
+    bit two_beats;
+    item = srsp_queue[0];
+    two_beats = item.op == SRSP_SNPACKDATA || item.op == SRSP_WBDATA;
+    if (two_beats && !srsp_second) begin
+      srsp_second = 1;
+      return;
+    end
+    srsp_second = 0;
+    void'(srsp_queue.pop_front());
+    if (item.op == SRSP_GRANTACK) begin
+      line_entry_t entry;
+      requests[item.id].active = 0;
+      entry = line_of(item.addr);
+      entry.busy = 0;
+      put_line(item.addr, entry);
+      l1_busy[core]--;
+    end
+  endfunction
+
+  function automatic line_addr_t stream_addr();
+    line_addr_t addr;
+    if (pool.size() == 0) begin
+      addr = stream_next[core];
+      stream_next[core] = stream_next[core] + 1;
+      return addr;
+    end
+    addr = pool[(rnd(pool.size()/NUM_CORES)*NUM_CORES+core)%pool.size()];
+    return addr;
+  endfunction
+
+  // an early request waits on the port for the first cycle it opens
+  function automatic bit may_send();
+    return req_open || (l1_early && cluster_acked);
+  endfunction
+
+  function automatic void generate_work();
+    if (!may_send()) return;
+    case (l1_mode)
+      MODE_DIRECTED: begin
+        if (l1_cmd[core].size() > 0)
+          if (act(l1_cmd[core][0].kind, l1_cmd[core][0].addr)) void'(l1_cmd[core].pop_front());
+      end
+      MODE_RANDOM: begin
+        if (l1_ops_left[core] > 0 && chance(l1_issue_pct)) begin
+          cmd_kind_e kind;
+          int pick;
+          pick = rnd(100);
+          if (pick < l1_evict_pct) kind = CMD_EVICT;
+          else if (pick < l1_evict_pct + l1_store_pct) kind = CMD_STORE;
+          else kind = CMD_LOAD;
+          if (act(kind, pool[rnd(pool.size())])) l1_ops_left[core]--;
+        end
+      end
+      default: begin
+        if (l1_ops_left[core] > 0 && send_queue.size() == 0 && free_id() >= 0) begin
+          cmd_kind_e kind;
+          int tries;
+          kind  = chance(stream_rdx_pct) ? CMD_STORE : CMD_LOAD;
+          tries = 0;
+          while (tries < 4 && !act(kind, stream_addr())) tries++;
+          if (tries < 4) l1_ops_left[core]--;
+        end
+      end
+    endcase
+  endfunction
+
+  function automatic void watchdog();
+    for (int i = 0; i < NUM_IDS; i++)
+    if (requests[i].active && !requests[i].granted && !requests[i].late &&
+          cycle - requests[i].created > longint'(req_bound)) begin
+      requests[i].late = 1;
+      fail(name, $sformatf(
+           "%s id %0d for %s outstanding over %0d cycles",
+           requests[i].op.name(),
+           i,
+           hex_addr(
+               requests[i].addr
+           ),
+           req_bound
+           ));
+    end
+  endfunction
+
+  function automatic void clear_all();
+    foreach (lines[addr]) if (lines[addr].state != CL_I) set_state(core, addr, CL_I);
+    lines.delete();
+    for (int i = 0; i < NUM_IDS; i++) begin
+      requests[i].active = 0;
+      requests[i].sent = 0;
+      requests[i].granted = 0;
+    end
+    send_queue.delete();
+    srsp_queue.delete();
+    l1_busy[core] = 0;
+    l1_wb[core] = 0;
+    req_shown = 0;
+    srsp_shown = 0;
+    srsp_second = 0;
+    rsp_half = 0;
+    snp_stall = 0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      name = $sformatf("l1_%0d", core);
+      clear_all();
+      req_valid_q  <= 1'b0;
+      rsp_ready_q  <= 1'b0;
+      snp_ready_q  <= 1'b0;
+      srsp_valid_q <= 1'b0;
+    end else begin
+      // handshakes of the last cycle
+      if (req_shown && req_ready) begin
+        requests[req_current].sent = 1;
+        requests[req_current].handshake = cycle;
+        req_shown = 0;
+      end
+      if (rsp_valid && rsp_ready) take_response();
+      if (snp_valid && snp_ready) take_snoop();
+      if (srsp_shown && srsp_ready) begin
+        srsp_sent();
+        srsp_shown = 0;
+      end
+
+      generate_work();
+      watchdog();
+
+      // request
+      if (!req_shown && send_queue.size() > 0 && may_send() && (l1_mode == MODE_STREAM || !chance(
+              in_gap_pct
+          ))) begin
+        req_current = send_queue.pop_front();
+        req_shown   = 1;
+        req_op   <= requests[req_current].op;
+        req_id   <= txn_id_t'(req_current);
+        req_addr <= {requests[req_current].addr, 6'(rnd(64))};
+      end
+      req_valid_q <= req_shown;
+
+      // snoop response and write-back
+      if (!srsp_shown && srsp_queue.size() > 0 && !chance(srsp_gap_pct)) begin
+        srsp_shown = 1;
+        srsp_op <= srsp_queue[0].op;
+        srsp_id <= srsp_queue[0].id;
+        srsp_tag <= srsp_queue[0].tag;
+        srsp_addr <= {srsp_queue[0].addr, 6'd0};
+        srsp_beat <= srsp_second;
+        srsp_data <= srsp_second ? srsp_queue[0].data[BEAT_W+:BEAT_W] :
+            srsp_queue[0].data[0+:BEAT_W];
+        srsp_poison <= 1'b0;
+      end
+      srsp_valid_q <= srsp_shown;
+
+      // ready with bounded stalls
+      rsp_ready_q  <= !chance(rsp_stall_pct);
+      if (snp_stall < 8 && chance(snp_stall_pct)) begin
+        snp_stall++;
+        snp_ready_q <= 1'b0;
+      end else begin
+        snp_stall = 0;
+        snp_ready_q <= 1'b1;
+      end
+    end
+  end
+
+endmodule

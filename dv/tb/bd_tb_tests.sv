@@ -1,0 +1,946 @@
+module bd_tb_tests
+  import bd_pkg::*;
+  import bd_tb_pkg::*;
+(
+    input logic clk,
+    output logic rst_n,
+    output logic apb_rst_n,
+    output logic por_n,
+    output logic apb_psel,
+    output logic apb_penable,
+    output logic apb_pwrite,
+    output logic [APB_ADDR_W-1:0] apb_paddr,
+    output logic [APB_DATA_W-1:0] apb_pwdata,
+    input logic [APB_DATA_W-1:0] apb_prdata,
+    input logic apb_pready,
+    input logic apb_pslverr,
+    input logic irq
+);
+
+  localparam logic [APB_ADDR_W-1:0] REG_ID = 12'h000;
+  localparam logic [APB_ADDR_W-1:0] REG_VERSION = 12'h004;
+  localparam logic [APB_ADDR_W-1:0] REG_CTRL = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] REG_STATUS = 12'h00C;
+  localparam logic [APB_ADDR_W-1:0] REG_BACKOFF_BASE = 12'h010;
+  localparam logic [APB_ADDR_W-1:0] REG_ESC_THRESHOLD = 12'h014;
+  localparam logic [APB_ADDR_W-1:0] REG_IRQ_STATUS = 12'h020;
+  localparam logic [APB_ADDR_W-1:0] REG_IRQ_ENABLE = 12'h024;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_CLEAR = 12'h028;
+  localparam logic [APB_ADDR_W-1:0] REG_LOG_STATUS = 12'h030;
+  localparam logic [APB_ADDR_W-1:0] REG_LOG_POP = 12'h034;
+  localparam logic [APB_ADDR_W-1:0] REG_LOG_DATA0 = 12'h038;
+  localparam logic [APB_ADDR_W-1:0] REG_LOG_DATA1 = 12'h03C;
+  localparam logic [APB_ADDR_W-1:0] REG_LOG_DATA2 = 12'h040;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT = 12'h080;
+  localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4244_4C32;
+
+  typedef struct {
+    syndrome_e syndrome;
+    int source;
+    int msg_type;
+    int src_node;
+    int core;
+    line_addr_t addr;
+  } log_record_t;
+
+  int ops = 400;
+  int remote_ops = 150;
+  int pool_size = 24;
+  int pool_conflict = 18;
+
+  task automatic cycles(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  // APB3 master
+  task automatic apb_access(input bit write, input logic [APB_ADDR_W-1:0] addr,
+                            input logic [APB_DATA_W-1:0] wdata, output logic [APB_DATA_W-1:0] rdata,
+                            output bit error);
+    int wait_cycles;
+    apb_psel <= 1'b1;
+    apb_penable <= 1'b0;
+    apb_pwrite <= write;
+    apb_paddr <= addr;
+    apb_pwdata <= wdata;
+    @(posedge clk);
+    apb_penable <= 1'b1;
+    wait_cycles = 0;
+    do begin
+      @(posedge clk);
+      wait_cycles++;
+    end while (!apb_pready && wait_cycles < 1000);
+    if (!apb_pready) fail("apb", $sformatf("no PREADY for address %h", addr));
+    rdata = apb_prdata;
+    error = apb_pslverr;
+    apb_psel <= 1'b0;
+    apb_penable <= 1'b0;
+  endtask
+
+  task automatic apb_write(input logic [APB_ADDR_W-1:0] addr, input logic [APB_DATA_W-1:0] data,
+                           output bit error);
+    logic [APB_DATA_W-1:0] unused;
+    apb_access(1'b1, addr, data, unused, error);
+  endtask
+
+  task automatic apb_read(input logic [APB_ADDR_W-1:0] addr, output logic [APB_DATA_W-1:0] data,
+                          output bit error);
+    apb_access(1'b0, addr, '0, data, error);
+  endtask
+
+  task automatic reg_read(input logic [APB_ADDR_W-1:0] addr, output logic [APB_DATA_W-1:0] data);
+    bit error;
+    apb_read(addr, data, error);
+    if (error) fail("apb", $sformatf("PSLVERR reading %h", addr));
+  endtask
+
+  task automatic reg_write(input logic [APB_ADDR_W-1:0] addr, input logic [APB_DATA_W-1:0] data);
+    bit error;
+    apb_write(addr, data, error);
+    if (error) fail("apb", $sformatf("PSLVERR writing %h", addr));
+  endtask
+
+  task automatic reg_expect(input logic [APB_ADDR_W-1:0] addr, input logic [APB_DATA_W-1:0] value,
+                            input string what);
+    logic [APB_DATA_W-1:0] data;
+    reg_read(addr, data);
+    if (data != value) fail("apb", $sformatf("%s reads %h, expected %h", what, data, value));
+  endtask
+
+  task automatic read_counters(output int counts[NUM_ERR_CLASSES]);
+    for (int c = 0; c < NUM_ERR_CLASSES; c++) begin
+      logic [APB_DATA_W-1:0] data;
+      reg_read(REG_CNT + APB_ADDR_W'(4 * c), data);
+      counts[c] = int'(data[15:0]);
+    end
+  endtask
+
+  task automatic pop_log(output log_record_t records[$], output int overflow);
+    logic [APB_DATA_W-1:0] status;
+    records.delete();
+    reg_read(REG_LOG_STATUS, status);
+    overflow = int'(status[31:16]);
+    for (int i = 0; i < int'(status[4:0]); i++) begin
+      logic [APB_DATA_W-1:0] word0;
+      logic [APB_DATA_W-1:0] word1;
+      logic [APB_DATA_W-1:0] word2;
+      log_record_t record;
+      reg_read(REG_LOG_DATA0, word0);
+      reg_read(REG_LOG_DATA1, word1);
+      reg_read(REG_LOG_DATA2, word2);
+      if (!word0[31]) fail("apb", $sformatf("log record %0d of %0d is not valid", i, status[4:0]));
+      record.syndrome = syndrome_e'(word0[4:0]);
+      record.source = int'(word0[10:8]);
+      record.msg_type = int'(word0[20:16]);
+      record.src_node = int'(word0[27:24]);
+      record.core = int'(word0[30:28]);
+      record.addr = {word2[7:0], word1};
+      records.push_back(record);
+      reg_write(REG_LOG_POP, 32'h1);
+    end
+    reg_expect(REG_LOG_DATA0, '0, "LOG_DATA0 of an empty log");
+  endtask
+
+  function automatic void show_record(log_record_t record);
+    $display("log: %s source %0d type %0d node %0d core %0d %s", record.syndrome.name(),
+             record.source, record.msg_type, record.src_node, record.core, hex_addr(record.addr));
+  endfunction
+
+  function automatic string counts_text(int counts[NUM_ERR_CLASSES]);
+    string text;
+    text = "";
+    for (int c = 0; c < NUM_ERR_CLASSES; c++) text = {text, $sformatf(" %0d", counts[c])};
+    return text;
+  endfunction
+
+  // clean traffic must leave every error counter at zero
+  task automatic expect_no_errors_logged();
+    int counts[NUM_ERR_CLASSES];
+    log_record_t records[$];
+    int overflow;
+    bit clean;
+    read_counters(counts);
+    clean = 1;
+    foreach (counts[c]) if (counts[c] != 0) clean = 0;
+    if (clean) return;
+    fail(test_name, $sformatf("errors logged in clean traffic, by class:%s", counts_text(counts)));
+    pop_log(records, overflow);
+    foreach (records[i]) show_record(records[i]);
+  endtask
+
+  // resets
+  task automatic wait_open();
+    int waited;
+    waited = 0;
+    while (!req_open && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!req_open) fail("tb", "the REQ ports never opened after reset");
+  endtask
+
+  task automatic power_on();
+    por_n <= 1'b0;
+    rst_n <= 1'b0;
+    apb_rst_n <= 1'b0;
+    apb_psel <= 1'b0;
+    apb_penable <= 1'b0;
+    apb_pwrite <= 1'b0;
+    apb_paddr <= '0;
+    apb_pwdata <= '0;
+    cycles(8);
+    por_n <= 1'b1;
+    rst_n <= 1'b1;
+    apb_rst_n <= 1'b1;
+    wait_open();
+  endtask
+
+  // waiting for agents
+  function automatic bit l1_idle(int core);
+    return l1_cmd[core].size() == 0 && l1_busy[core] == 0 && l1_wb[core] == 0;
+  endfunction
+
+  function automatic bit remote_idle(int index);
+    return rc_cmd[index].size() == 0 && rc_busy[index] == 0;
+  endfunction
+
+  function automatic bit all_quiet();
+    for (int c = 0; c < NUM_CORES; c++) if (!l1_idle(c)) return 0;
+    for (int r = 0; r < NUM_REMOTE; r++) if (!remote_idle(r)) return 0;
+    return home_busy_lines == 0 && fabric_pending() == 0;
+  endfunction
+
+  task automatic wait_quiet(int limit = 40000);
+    int waited;
+    waited = 0;
+    cycles(2);
+    while (!all_quiet() && waited < limit) begin
+      cycles(4);
+      waited += 4;
+    end
+    if (!all_quiet()) begin
+      string text;
+      text = "";
+      for (int c = 0; c < NUM_CORES; c++)
+      if (!l1_idle(c))
+        text = {
+          text,
+          $sformatf(" l1_%0d(cmd %0d busy %0d wb %0d)", c, l1_cmd[c].size(), l1_busy[c], l1_wb[c])
+        };
+      for (int r = 0; r < NUM_REMOTE; r++)
+      if (!remote_idle(r)) text = {text, $sformatf(" cluster%0d(busy %0d)", r + 1, rc_busy[r])};
+      fail("tb", $sformatf(
+           "not quiet after %0d cycles:%s home %0d fabric %0d",
+           limit,
+           text,
+           home_busy_lines,
+           fabric_pending()
+           ));
+    end
+  endtask
+
+  task automatic wait_core(int core);
+    int waited;
+    waited = 0;
+    while (!l1_idle(
+        core
+    ) && waited < 4 * req_bound) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!l1_idle(core)) fail("tb", $sformatf("l1_%0d did not finish its commands", core));
+  endtask
+
+  task automatic wait_cores();
+    for (int c = 0; c < NUM_CORES; c++) wait_core(c);
+  endtask
+
+  function automatic void core_do(int core, cmd_kind_e kind, line_addr_t addr);
+    cmd_t cmd;
+    cmd.kind = kind;
+    cmd.addr = addr;
+    l1_cmd[core].push_back(cmd);
+  endfunction
+
+  function automatic void remote_do(int index, cmd_kind_e kind, line_addr_t addr);
+    cmd_t cmd;
+    cmd.kind = kind;
+    cmd.addr = addr;
+    rc_cmd[index].push_back(cmd);
+  endfunction
+
+  task automatic core_run(int core, cmd_kind_e kind, line_addr_t addr);
+    core_do(core, kind, addr);
+    wait_core(core);
+  endtask
+
+  task automatic remote_run(int index, cmd_kind_e kind, line_addr_t addr);
+    int waited;
+    remote_do(index, kind, addr);
+    waited = 0;
+    while (!remote_idle(
+        index
+    ) && waited < 4 * req_bound) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!remote_idle(index)) fail("tb", $sformatf("cluster%0d did not finish", index + 1));
+  endtask
+
+  function automatic void expect_that(bit condition, string what);
+    if (!condition) fail(test_name, what);
+  endfunction
+
+  function automatic core_rsp_op_e last_op(int core);
+    if (l1_rsp_log[core].size() == 0) return RSP_WBACK;
+    return l1_rsp_log[core][$].op;
+  endfunction
+
+  function automatic int received(msg_type_e msg_type);
+    int count;
+    count = 0;
+    foreach (dut_received[i])
+    if (dut_received[i].fault == 0 && dut_received[i].hdr.msg_type == msg_type) count++;
+    return count;
+  endfunction
+
+  // addresses
+  function automatic line_addr_t line_at(int bank, int set, int tag);
+    return make_addr(bank_t'(bank), set_t'(set), tag_t'(tag));
+  endfunction
+
+  function automatic void build_pool(int count, int conflict);
+    pool.delete();
+    for (int i = 0; i < conflict; i++) pool.push_back(line_at(1, 5, 'h40 + i));
+    while (pool.size() < count) begin
+      line_addr_t addr;
+      bit fresh;
+      addr  = line_at(rnd(NUM_BANKS), rnd(NUM_SETS), 'h800 + rnd(64));
+      fresh = 1;
+      foreach (pool[i]) if (pool[i] == addr) fresh = 0;
+      if (fresh) pool.push_back(addr);
+    end
+  endfunction
+
+  function automatic void quiet_channels();
+    rsp_stall_pct = 0;
+    snp_stall_pct = 0;
+    out_stall_pct = 0;
+    in_gap_pct = 0;
+    srsp_gap_pct = 0;
+  endfunction
+
+  // a final read of every pool line by a remote cluster checks what the cluster gives back
+  task automatic read_back_pool();
+    foreach (pool[i]) remote_do(0, CMD_LOAD, pool[i]);
+    wait_quiet();
+  endtask
+
+  task automatic run_random(int store_pct);
+    l1_store_pct = store_pct;
+    rc_store_pct = store_pct;
+    for (int c = 0; c < NUM_CORES; c++) l1_ops_left[c] = ops;
+    for (int r = 0; r < NUM_REMOTE; r++) rc_ops_left[r] = remote_ops;
+    l1_mode = MODE_RANDOM;
+    rc_mode = MODE_RANDOM;
+    begin
+      int waited;
+      waited = 0;
+      while (waited < int'(cycle_budget)) begin
+        bit done;
+        done = 1;
+        for (int c = 0; c < NUM_CORES; c++) if (l1_ops_left[c] != 0) done = 0;
+        for (int r = 0; r < NUM_REMOTE; r++) if (rc_ops_left[r] != 0) done = 0;
+        if (done) break;
+        cycles(16);
+        waited += 16;
+      end
+    end
+    l1_mode = MODE_DIRECTED;
+    rc_mode = MODE_DIRECTED;
+    wait_quiet();
+  endtask
+
+  // tests
+  task automatic test_hit_latency();
+    int worst;
+    quiet_channels();
+    power_on();
+    worst = 0;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      line_addr_t addr;
+      int gets_before;
+      addr = line_at(c % NUM_BANKS, 16 + c, 'h200 + c);
+
+      // own the line in the L2 with no L1 copy: store, then write back
+      core_run(c, CMD_STORE, addr);
+      core_run(c, CMD_EVICT, addr);
+      wait_quiet();
+      gets_before = count_sent(MSG_GETS, addr, 0) + count_sent(MSG_GETX, addr, 0);
+
+      // one hit from this core and one from its neighbour
+      for (int k = 0; k < 2; k++) begin
+        int core;
+        core = (c + k) % NUM_CORES;
+        cycles(10);
+        core_run(core, CMD_LOAD, addr);
+        expect_that(l1_rsp_log[core].size() > 0, "no response to the hit");
+        if (l1_rsp_log[core].size() > 0) begin
+          int first_beat;
+          first_beat = l1_rsp_log[core][$].first_beat;
+          $display("hit l1_%0d %s: %s, first beat after %0d cycles", core, hex_addr(addr),
+                   l1_rsp_log[core][$].op.name(), first_beat);
+          if (first_beat > worst) worst = first_beat;
+        end
+        core_run(core, CMD_EVICT, addr);
+        if (k == 0) begin
+          // the next reader must find no L1 copy to snoop
+          core_run(core, CMD_STORE, addr);
+          core_run(core, CMD_EVICT, addr);
+          wait_quiet();
+        end
+      end
+      expect_that(count_sent(MSG_GETS, addr, 0) + count_sent(MSG_GETX, addr, 0) == gets_before,
+                  $sformatf("a hit on %s went to the home", hex_addr(addr)));
+    end
+    $display("METRIC hit_latency=%0d", worst);
+    expect_that(worst <= 8, $sformatf("first beat of a hit after %0d cycles, limit 8", worst));
+  endtask
+
+  task automatic test_read_miss();
+    line_addr_t addr;
+    power_on();
+
+    // E grant: nobody holds the line
+    addr = line_at(0, 3, 'h100);
+    core_run(0, CMD_LOAD, addr);
+    expect_that(last_op(0) == RSP_DATAE, $sformatf(
+                "RdS of an unshared line got %s", last_op(0).name()));
+    expect_that(count_sent(MSG_GETS, addr, 0) == 1, "expected one GetS");
+
+    // hit after fill, from another core
+    core_run(1, CMD_LOAD, addr);
+    expect_that(count_sent(MSG_GETS, addr, 0) == 1, "a hit after the fill went to the home");
+
+    // S grant through a forward: cluster 1 holds the line exclusive
+    addr = line_at(1, 3, 'h101);
+    remote_run(0, CMD_LOAD, addr);
+    core_run(2, CMD_LOAD, addr);
+    expect_that(last_op(2) == RSP_DATAS, $sformatf(
+                "RdS of a line held by cluster 1 got %s", last_op(2).name()));
+
+    // S grant from memory: both remote clusters share the line
+    addr = line_at(2, 3, 'h102);
+    remote_run(0, CMD_LOAD, addr);
+    remote_run(1, CMD_LOAD, addr);
+    core_run(3, CMD_LOAD, addr);
+    expect_that(last_op(3) == RSP_DATAS, $sformatf("RdS of a shared line got %s", last_op(3).name()
+                ));
+    wait_quiet();
+
+    // merged readers: six cores read while one GetS is out
+    fabric_lat = 60;
+    addr = line_at(3, 3, 'h103);
+    for (int c = 2; c < NUM_CORES; c++) core_do(c, CMD_LOAD, addr);
+    wait_cores();
+    expect_that(count_sent(MSG_GETS, addr, 0) == 1, $sformatf(
+                "merged readers sent %0d GetS", count_sent(MSG_GETS, addr, 0)));
+    for (int c = 2; c < NUM_CORES; c++)
+      expect_that(last_op(c) == RSP_DATAS, $sformatf(
+                  "merged reader l1_%0d got %s", c, last_op(c).name()));
+    fabric_lat = 8;
+    wait_quiet();
+
+    // clean victims: seventeen clean lines in one set, no PutM
+    begin
+      int gets;
+      for (int i = 0; i < NUM_WAYS + 1; i++) begin
+        addr = line_at(2, 7, 'h300 + i);
+        core_run(i % NUM_CORES, CMD_LOAD, addr);
+        core_run(i % NUM_CORES, CMD_EVICT, addr);
+      end
+      wait_quiet();
+      expect_that(count_sent(MSG_PUTM, '0, 1) == 0, "a clean victim was written back");
+      gets = 0;
+      for (int i = 0; i < NUM_WAYS + 1; i++) begin
+        addr = line_at(2, 7, 'h300 + i);
+        gets -= count_sent(MSG_GETS, addr, 0);
+        core_run(0, CMD_LOAD, addr);
+        gets += count_sent(MSG_GETS, addr, 0);
+      end
+      expect_that(gets >= 1, "seventeen lines fit in one set of sixteen ways");
+    end
+
+    // dirty victims: seventeen lines stored in one set, at least one PutM
+    for (int i = 0; i < NUM_WAYS + 1; i++)
+      core_run(i % NUM_CORES, CMD_STORE, line_at(3, 9, 'h400 + i));
+    wait_quiet();
+    expect_that(count_sent(MSG_PUTM, '0, 1) >= 1, "no PutM for a dirty victim");
+    for (int i = 0; i < NUM_WAYS + 1; i++) remote_do(1, CMD_LOAD, line_at(3, 9, 'h400 + i));
+    wait_quiet();
+  endtask
+
+  task automatic test_random(int store_pct);
+    build_pool(pool_size, pool_conflict);
+    power_on();
+    run_random(store_pct);
+    read_back_pool();
+  endtask
+
+  // lines that differ only in PA[15:14] are four lines in the reduced build
+  task automatic test_reduced_smoke();
+    line_addr_t base;
+    line_addr_t lines[4];
+    power_on();
+    base = line_at(1, 6, 'h55 << 2);
+    for (int k = 0; k < 4; k++) begin
+      lines[k] = base;
+      lines[k][9:8] = 2'(k);
+    end
+    for (int k = 0; k < 4; k++) core_run(k, CMD_STORE, lines[k]);
+    for (int k = 0; k < 4; k++) core_run(k + 4, CMD_LOAD, lines[k]);
+    for (int k = 0; k < 4; k++) core_run(k, CMD_STORE, lines[k]);
+    for (int k = 0; k < 4; k++) core_run(k, CMD_EVICT, lines[k]);
+    wait_quiet();
+    for (int k = 0; k < 4; k++) core_run((k + 2) % NUM_CORES, CMD_LOAD, lines[k]);
+    for (int k = 0; k < 4; k++) remote_do(0, CMD_LOAD, lines[k]);
+    wait_quiet();
+    expect_that(count_sent(MSG_GETX, '0, 1) == 4, "each of the four lines needs its own GetX");
+  endtask
+
+  // FwdGetX and FwdGetS for lines the cluster dropped clean
+  task automatic test_fwd_dropped();
+    int nacksd;
+    power_on();
+    for (int i = 0; i < NUM_WAYS + 4; i++) begin
+      core_run(i % NUM_CORES, CMD_LOAD, line_at(0, 11, 'h500 + i));
+      core_run(i % NUM_CORES, CMD_EVICT, line_at(0, 11, 'h500 + i));
+    end
+    wait_quiet();
+    for (int i = 0; i < NUM_WAYS + 4; i++)
+      remote_do(i % 2, i % 4 < 2 ? CMD_STORE : CMD_LOAD, line_at(0, 11, 'h500 + i));
+    wait_quiet();
+    nacksd = count_sent(MSG_NACKSD, '0, 1);
+    $display("NackSD sent: %0d", nacksd);
+    expect_that(nacksd >= 4, $sformatf("%0d NackSD for at least four dropped lines", nacksd));
+    for (int i = 0; i < NUM_WAYS + 4; i++)
+      core_do(i % NUM_CORES, CMD_LOAD, line_at(0, 11, 'h500 + i));
+    wait_quiet();
+  endtask
+
+  // forwards that find the line in the write-back buffer
+  task automatic test_fwd_wb_race();
+    power_on();
+    for (int i = 0; i < NUM_WAYS; i++) begin
+      core_run(i % NUM_CORES, CMD_STORE, line_at(2, 12, 'h600 + i));
+      core_run(i % NUM_CORES, CMD_EVICT, line_at(2, 12, 'h600 + i));
+    end
+    wait_quiet();
+
+    // hold PutM in the fabric so forwards reach the cluster first
+    dat_to_home_extra = 300;
+    for (int i = NUM_WAYS; i < NUM_WAYS + 8; i++) begin
+      core_do(i % NUM_CORES, CMD_STORE, line_at(2, 12, 'h600 + i));
+    end
+    wait_cores();
+    cycles(20);
+    for (int i = 0; i < NUM_WAYS + 8; i++)
+      remote_do(i % 2, i % 3 == 0 ? CMD_LOAD : CMD_STORE, line_at(2, 12, 'h600 + i));
+    wait_quiet();
+    dat_to_home_extra = 0;
+    expect_that(count_sent(MSG_PUTM, '0, 1) >= 8, "expected eight dirty victims");
+    for (int i = 0; i < NUM_WAYS + 8; i++)
+      core_do(i % NUM_CORES, CMD_LOAD, line_at(2, 12, 'h600 + i));
+    wait_quiet();
+  endtask
+
+  // upgrades that race with back-invalidation of their line
+  task automatic test_victim_upg();
+    int raced;
+    power_on();
+    fabric_lat = 30;
+    for (int round = 0; round < 4; round++) begin
+      for (int i = 0; i < NUM_WAYS; i++) begin
+        line_addr_t addr;
+        addr = line_at(3, 13, 'h700 + round * 64 + i);
+        remote_do(0, CMD_LOAD, addr);
+      end
+      wait_quiet();
+      for (int i = 0; i < NUM_WAYS; i++)
+      core_do(i % NUM_CORES, CMD_LOAD, line_at(3, 13, 'h700 + round * 64 + i));
+      wait_quiet();
+
+      // every core upgrades its lines while new lines push out the set
+      for (int i = 0; i < NUM_WAYS; i++)
+      core_do(i % NUM_CORES, CMD_STORE, line_at(3, 13, 'h700 + round * 64 + i));
+      for (int i = 0; i < 4; i++)
+      core_do((i * 3 + 1) % NUM_CORES, CMD_LOAD, line_at(3, 13, 'h700 + round * 64 + 32 + i));
+      wait_quiet();
+    end
+    fabric_lat = 8;
+    raced = 0;
+    for (int c = 0; c < NUM_CORES; c++)
+      for (int i = 0; i < l1_rsp_log[c].size(); i++) if (l1_rsp_log[c][i].op == RSP_DATAM) raced++;
+    $display("DataM responses (stores, including upgrades that lost their copy): %0d", raced);
+  endtask
+
+  // eight cores want one line that another cluster keeps busy at the home
+  task automatic test_nack8();
+    line_addr_t addr;
+    int nacks;
+    power_on();
+    addr = line_at(1, 14, 'h800);
+    remote_unblock_delay = 600;
+    remote_do(1, CMD_STORE, addr);
+    cycles(3 * fabric_lat + 40);
+    for (int c = 0; c < NUM_CORES; c++) core_do(c, CMD_STORE, addr);
+    for (int k = 0; k < 4; k++) remote_do(0, CMD_STORE, addr);
+    cycles(200);
+    remote_unblock_delay = 0;
+    wait_quiet();
+    nacks = received(MSG_NACK);
+    $display("Nacks to the cluster: %0d, max request latency %0d", nacks, max_req_latency);
+    expect_that(nacks >= 1, "the cluster was never NACKed");
+    for (int c = 0; c < NUM_CORES; c++)
+      expect_that(last_op(c) == RSP_DATAM, $sformatf("l1_%0d got %s", c, last_op(c).name()));
+    remote_do(0, CMD_LOAD, addr);
+    wait_quiet();
+  endtask
+
+  // answers for requests that were never made
+  task automatic test_grant_none();
+    line_addr_t addr;
+    int unblocks;
+    tb_msg_t msg;
+    req_tag_t tag;
+    power_on();
+    addr = line_at(0, 15, 'h900);
+    core_run(0, CMD_LOAD, line_at(1, 15, 'h901));
+    wait_quiet();
+    unblocks = count_sent(MSG_UNBLOCK, '0, 1);
+    tag = '0;
+    tag.cluster = cluster_t'(DUT_NODE);
+    tag.epoch = dut_epoch;
+    tag.entry = 5;
+    tag.gen = 3;
+    msg = make_msg(MSG_DATA, HOME_NODE, DUT_NODE, addr, tag);
+    msg.hdr.grant = GRANT_M;
+    msg.data = make_line(addr, 64'hDEAD_0001);
+
+    // one at a time: the log takes one record a cycle
+    fabric_inject(msg);
+    cycles(20);
+    tag.entry = 9;
+    fabric_inject(make_msg(MSG_GRANTX, HOME_NODE, DUT_NODE, addr, tag));
+    cycles(20);
+    tag.entry = 12;
+    fabric_inject(make_msg(MSG_NACK, HOME_NODE, DUT_NODE, addr, tag));
+    cycles(20);
+    tag.entry = 3;
+    fabric_inject(make_msg(MSG_WBACK, HOME_NODE, DUT_NODE, addr, tag));
+    cycles(20);
+    msg.hdr.src = node_t'(2);
+    msg.hdr.tag.entry = 40;
+    fabric_inject(msg);
+    cycles(200);
+    expect_that(count_sent(MSG_UNBLOCK, '0, 1) == unblocks, "an unsolicited grant was unblocked");
+    begin
+      int counts[NUM_ERR_CLASSES];
+      log_record_t records[$];
+      int overflow;
+      int expected_types[$];
+      read_counters(counts);
+      expect_that(counts[ERRC_PROTOCOL] == 5 && counts[ERRC_STALE] == 0 && counts[ERRC_FORMAT] == 0,
+                  $sformatf("class counters%s, expected 5 protocol", counts_text(counts)));
+      pop_log(records, overflow);
+      expect_that(records.size() == 5 && overflow == 0, $sformatf(
+                  "%0d log records and %0d overflow, expected 5 and 0", records.size(), overflow));
+      expected_types = '{MSG_DATA, MSG_GRANTX, MSG_NACK, MSG_WBACK, MSG_DATA};
+      foreach (records[i]) begin
+        expect_that(records[i].syndrome == SYN_NO_ENTRY && records[i].addr == addr, $sformatf(
+                    "log record %0d: %s for %s, expected SYN_NO_ENTRY for %s",
+                    i,
+                    records[i].syndrome.name(),
+                    hex_addr(
+                        records[i].addr
+                    ),
+                    hex_addr(
+                        addr
+                    )
+                    ));
+        foreach (expected_types[k])
+        if (expected_types[k] == records[i].msg_type) begin
+          expected_types.delete(k);
+          break;
+        end
+      end
+      expect_that(expected_types.size() == 0, "the log does not name every unsolicited message");
+    end
+    for (int c = 0; c < NUM_CORES; c++) core_do(c, c % 2 ? CMD_STORE : CMD_LOAD, addr);
+    wait_quiet();
+    remote_do(0, CMD_LOAD, addr);
+    wait_quiet();
+  endtask
+
+  // eight cores hitting their own lines
+  task automatic measure_hits(int rdx_pct, output real rate);
+    longint unsigned start_cycle;
+    longint unsigned start_count;
+    stream_rdx_pct = rdx_pct;
+    for (int c = 0; c < NUM_CORES; c++) l1_ops_left[c] = 1500;
+    start_cycle = cycle;
+    start_count = responses_delivered + wback_delivered;
+    l1_mode = MODE_STREAM;
+    while (1) begin
+      bit done;
+      done = 1;
+      for (int c = 0; c < NUM_CORES; c++) if (l1_ops_left[c] != 0 || l1_busy[c] != 0) done = 0;
+      if (done) break;
+      @(posedge clk);
+    end
+    rate = real'(responses_delivered + wback_delivered - start_count) / real'(cycle - start_cycle);
+    l1_mode = MODE_DIRECTED;
+    wait_quiet();
+  endtask
+
+  task automatic test_hit_throughput();
+    real read_rate;
+    real mixed_rate;
+    quiet_channels();
+    pool.delete();
+    for (int i = 0; i < 16 * NUM_CORES; i++)
+      pool.push_back(line_at(i % NUM_BANKS, 32 + i, 'hA00 + i));
+    power_on();
+    foreach (pool[i]) begin
+      core_do(i % NUM_CORES, CMD_STORE, pool[i]);
+      core_do(i % NUM_CORES, CMD_EVICT, pool[i]);
+    end
+    wait_quiet();
+    measure_hits(0, read_rate);
+    measure_hits(25, mixed_rate);
+    $display("METRIC hit_accesses_per_cycle=%0.2f", read_rate);
+    $display("METRIC hit_accesses_per_cycle_rdx25=%0.2f", mixed_rate);
+    expect_that(read_rate >= 3.2, $sformatf("read hits %0.2f per cycle, target 3.2", read_rate));
+    expect_that(mixed_rate >= 3.2, $sformatf(
+                "hits with 25%% RdX %0.2f per cycle, target 3.2", mixed_rate));
+  endtask
+
+  task automatic test_remote_bw();
+    longint unsigned start_cycle;
+    longint unsigned start_count;
+    real rate;
+    quiet_channels();
+    fabric_lat = 60;
+    fabric_jitter = 0;
+    pool.delete();
+    for (int c = 0; c < NUM_CORES; c++) stream_next[c] = {8'(c + 1), 32'h0};
+    power_on();
+    for (int c = 0; c < NUM_CORES; c++) l1_ops_left[c] = 500;
+    start_cycle = cycle;
+    start_count = responses_delivered;
+    l1_mode = MODE_STREAM;
+    while (1) begin
+      bit done;
+      done = 1;
+      for (int c = 0; c < NUM_CORES; c++) if (l1_ops_left[c] != 0 || l1_busy[c] != 0) done = 0;
+      if (done) break;
+      @(posedge clk);
+    end
+    rate = real'(responses_delivered - start_count) / real'(cycle - start_cycle);
+    l1_mode = MODE_DIRECTED;
+    wait_quiet();
+    begin
+      longint unsigned total;
+      int count;
+      total = 0;
+      count = 0;
+      for (int c = 0; c < NUM_CORES; c++)
+      for (int i = 0; i < l1_rsp_log[c].size(); i++) begin
+        total += longint'(l1_rsp_log[c][i].first_beat);
+        count++;
+      end
+      $display("mean first beat of a remote read: %0.1f cycles after the request, %0d round trip",
+               count == 0 ? 0.0 : real'(total) / real'(count), 2 * fabric_lat);
+    end
+    $display("METRIC remote_lines_per_cycle=%0.3f", rate);
+    expect_that(rate >= 0.5, $sformatf("remote reads %0.3f lines per cycle, target 0.5", rate));
+  endtask
+
+  task automatic test_faults();
+    if (fault_pct == 0) fault_pct = 2;
+    rc_issue_pct = 25;
+    build_pool(pool_size, pool_conflict);
+    power_on();
+    run_random(30);
+    read_back_pool();
+    $display(
+        "faults injected: %0d corrupt, %0d duplicate, %0d replay; %0d delivered of %0d messages",
+        faults_crc, faults_dup, faults_replay, faults_delivered, msgs_to_dut);
+    $display("METRIC max_request_latency=%0d", max_req_latency);
+    expect_that(max_req_latency <= 4000, "a request took over 4,000 cycles");
+    begin
+      int counts[NUM_ERR_CLASSES];
+      int logged;
+      real share;
+      log_record_t records[$];
+      int overflow;
+      read_counters(counts);
+      logged = 0;
+      for (int c = ERRC_INTEGRITY; c <= ERRC_PROTOCOL; c++) logged += counts[c];
+      share = faults_delivered == 0 ? 0.0 : 100.0 * real'(logged) / real'(faults_delivered);
+      $display("class counters:%s", counts_text(counts));
+      $display("METRIC faults_logged_pct=%0.1f", share);
+      expect_that(faults_delivered > 0, "no fault reached the cluster");
+      expect_that(share >= 99.0, $sformatf("%0d of %0d faults logged", logged, faults_delivered));
+      expect_that(
+          logged <= faults_delivered, $sformatf(
+          "%0d reports for %0d faults: legitimate messages were dropped", logged, faults_delivered
+          ));
+      expect_that(counts[ERRC_CORE] == 0, "core-side errors logged");
+      pop_log(records, overflow);
+      foreach (records[i])
+      expect_that(syndrome_class(records[i].syndrome) <= ERRC_PROTOCOL, $sformatf(
+                  "log record %0d has syndrome %s", i, records[i].syndrome.name()));
+    end
+  endtask
+
+  // cache reset alone in mid-traffic, with the L1s reset too
+  task automatic test_reset_cache();
+    epoch_t old_epoch;
+    build_pool(pool_size, pool_conflict);
+    power_on();
+    reg_write(REG_BACKOFF_BASE, 32'h20);
+    for (int round = 0; round < 2; round++) begin
+      for (int c = 0; c < NUM_CORES; c++) l1_ops_left[c] = ops;
+      for (int r = 0; r < NUM_REMOTE; r++) rc_ops_left[r] = remote_ops;
+      l1_mode = MODE_RANDOM;
+      rc_mode = MODE_RANDOM;
+      cycles(300 + rnd(300));
+      old_epoch = dut_epoch;
+      rst_n <= 1'b0;
+      dut_was_reset = 1;
+      cluster_acked = 0;
+      cycles(1);
+      shadow_lose_all();
+      cycles(10);
+      l1_mode = MODE_DIRECTED;
+      for (int c = 0; c < NUM_CORES; c++) l1_cmd[c].delete();
+      core_do(0, CMD_LOAD, pool[0]);
+      l1_early = 1;
+      rst_n <= 1'b1;
+      wait_open();
+      l1_early = 0;
+      expect_that(dut_epoch == epoch_t'(old_epoch + 1), $sformatf(
+                  "epoch %0d after %0d", dut_epoch, old_epoch));
+      cycles(1);
+      l1_mode = MODE_RANDOM;
+      cycles(500);
+      l1_mode = MODE_DIRECTED;
+      rc_mode = MODE_DIRECTED;
+      wait_quiet();
+    end
+    read_back_pool();
+  endtask
+
+  // register reset alone in mid-traffic, with a read held over it
+  task automatic test_reset_apb();
+    int waited;
+    logic [APB_DATA_W-1:0] data;
+    build_pool(pool_size, pool_conflict);
+    power_on();
+    reg_expect(REG_ID, ID_VALUE, "ID");
+    reg_write(REG_BACKOFF_BASE, 32'h30);
+    reg_write(REG_ESC_THRESHOLD, 32'h6);
+    reg_write(REG_IRQ_ENABLE, 32'hFF);
+    reg_write(REG_CTRL, 32'h0);
+    reg_expect(REG_BACKOFF_BASE, 32'h30, "BACKOFF_BASE");
+    for (int c = 0; c < NUM_CORES; c++) l1_ops_left[c] = ops;
+    for (int r = 0; r < NUM_REMOTE; r++) rc_ops_left[r] = remote_ops;
+    l1_mode = MODE_RANDOM;
+    rc_mode = MODE_RANDOM;
+    cycles(300);
+
+    apb_rst_n <= 1'b0;
+    cycles(2);
+    apb_psel <= 1'b1;
+    apb_penable <= 1'b0;
+    apb_pwrite <= 1'b0;
+    apb_paddr <= REG_ID;
+    cycles(1);
+    apb_penable <= 1'b1;
+    cycles(12);
+    apb_rst_n <= 1'b1;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (!apb_pready && waited < 8);
+    expect_that(apb_pready && waited <= 2, $sformatf(
+                "a read held over the register reset completed %0d cycles after it", waited));
+    expect_that(apb_prdata == ID_VALUE, $sformatf("ID read over the reset gave %h", apb_prdata));
+    apb_psel <= 1'b0;
+    apb_penable <= 1'b0;
+
+    reg_expect(REG_BACKOFF_BASE, 32'h10, "BACKOFF_BASE after the register reset");
+    reg_expect(REG_ESC_THRESHOLD, 32'h4, "ESC_THRESHOLD after the register reset");
+    reg_expect(REG_IRQ_ENABLE, 32'h0, "IRQ_ENABLE after the register reset");
+    reg_expect(REG_CTRL, 32'h1, "CTRL after the register reset");
+    reg_expect(REG_LOG_STATUS, 32'h0, "LOG_STATUS after the register reset");
+    reg_read(REG_STATUS, data);
+    expect_that(data[1:0] == 2'b11, $sformatf("STATUS %h: traffic stopped by a register reset", data
+                ));
+    l1_mode = MODE_DIRECTED;
+    rc_mode = MODE_DIRECTED;
+    wait_quiet();
+    run_random(30);
+  endtask
+
+  initial begin
+    string name;
+    int value;
+    if ($value$plusargs("test=%s", name)) test_name = name;
+    if ($value$plusargs("seed=%d", value)) seed = value;
+    else seed = $urandom;
+    if ($value$plusargs("fabric_lat=%d", value)) fabric_lat = value;
+    if ($value$plusargs("fabric_jitter=%d", value)) fabric_jitter = value;
+    if ($value$plusargs("faults=%d", value)) fault_pct = value;
+    if ($value$plusargs("req_bound=%d", value)) req_bound = value;
+    if ($value$plusargs("budget=%d", value)) cycle_budget = value;
+    if ($value$plusargs("ops=%d", value)) ops = value;
+    if ($value$plusargs("remote_ops=%d", value)) remote_ops = value;
+    if ($value$plusargs("pool=%d", value)) pool_size = value;
+    if ($value$plusargs("conflict=%d", value)) pool_conflict = value;
+    trace = $test$plusargs("trace");
+    rng_seed(seed);
+    $display("test %s seed %0d", test_name, seed);
+
+    case (test_name)
+      "hit_latency": test_hit_latency();
+      "read_miss": test_read_miss();
+      "random_read": test_random(0);
+      "random_mixed": test_random(30);
+      "reduced_smoke": test_reduced_smoke();
+      "fwd_dropped": test_fwd_dropped();
+      "fwd_wb_race": test_fwd_wb_race();
+      "victim_upg": test_victim_upg();
+      "nack8": test_nack8();
+      "grant_none": test_grant_none();
+      "hit_throughput": test_hit_throughput();
+      "remote_bw": test_remote_bw();
+      "faults": test_faults();
+      "reset_cache": test_reset_cache();
+      "reset_apb": test_reset_apb();
+      default: fail("tb", $sformatf("no test named '%s'", test_name));
+    endcase
+
+    wait_quiet();
+    if (!(test_name inside {"faults", "grant_none", "reset_cache"})) expect_no_errors_logged();
+    $display("home: %0d Nacks, %0d stale PutM, %0d messages dropped", home_nacks, home_stale_putm,
+             home_dropped);
+    $display("loads checked %0d, stores %0d, responses %0d, write-backs %0d, max latency %0d",
+             loads_checked, store_count, responses_delivered, wback_delivered, max_req_latency);
+    if (errors == 0) $display("TEST PASSED: %s seed %0d, %0d cycles", test_name, seed, cycle);
+    else $display("TEST FAILED: %s seed %0d, %0d errors", test_name, seed, errors);
+    $finish;
+  end
+
+endmodule

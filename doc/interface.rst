@@ -387,8 +387,8 @@ the poison bit (``crc_hdr`` and ``crc_dat`` in ``bd_pkg``).
 
 Every message about a request (Data, GrantX, Nack, Unblock, and the forwards
 with their answers) carries the requester's tag unchanged. A PutM carries a
-tag with the write-back buffer entry in ``entry`` and that entry's generation,
-and its WbAck returns it.
+tag with the write-back buffer entry in ``entry``, that entry's generation and
+attempt 0, and its WbAck returns it.
 
 Forwards carry the destination's epoch in ``dst_epoch`` and a sequence number
 in ``seq``. The home numbers the forwards to each cluster from 0 after each
@@ -454,8 +454,8 @@ rules, which the cluster depends on.
    sent a forward, the owner's answer (FwdAck, ShWb, ShAck or NackSD). The
    owner of the line changes to the requester when the transaction ends.
 3. When the home Nacks an escalated request, it reserves the line for the
-   oldest escalated requester it has Nacked, and Nacks every other request for
-   the line until that requester's retry arrives.
+   first escalated requester it Nacked while the line was busy, and Nacks
+   every other request for the line until that requester's retry arrives.
 4. Every PutM is accepted at once, busy or not, and answered with WbAck. A
    PutM from the current owner writes memory and leaves the line with no
    owner. While a transaction is open, a PutM from its requester also writes
@@ -474,8 +474,9 @@ rules, which the cluster depends on.
 9. On ClusterReset the home ends every transaction with that cluster, removes
    it as sharer and owner, treats the data it owned as lost, restarts the
    cluster's forward sequence at 0, and answers ClusterResetAck with the
-   epoch of the ClusterReset. A ClusterReset with an epoch the home has
-   already processed is acknowledged and otherwise ignored.
+   epoch of the ClusterReset. A forward to that cluster that is still
+   unanswered counts as answered with NackSD. A ClusterReset with an epoch the
+   home has already processed is acknowledged and otherwise ignored.
 
 Checks on inbound messages
 --------------------------
@@ -614,8 +615,8 @@ ClusterReset with its new epoch and waits for ClusterResetAck with that
 epoch, and only then do the core REQ ports open. Every line in the cluster,
 dirty ones included, is lost. The epoch advances by one at every cache reset,
 so messages sent before the reset are dropped as stale. The L1s must be reset
-and emptied whenever ``rst_n`` is asserted, and send nothing to the L2 until
-its REQ ports open.
+and emptied whenever ``rst_n`` is asserted. They may hold a request valid
+while the REQ ports are closed, and it is taken in the first cycle they open.
 
 ``apb_rst_n`` resets the registers, the error log and the counters to their
 reset values. Traffic continues through it. The APB port answers no transfer

@@ -224,6 +224,7 @@ module tb;
 
   // knobs for directed cases
   bit trace;
+  bit failed;
   bit issue_random;
   bit fwd_random;
   bit garbage_random;
@@ -239,28 +240,7 @@ module tb;
   // checks
   task automatic fail(input string text);
     $display("tb: FAIL at cycle %0d: %s", cycle, text);
-    for (int t = 0; t < NUM_TRK; t++) begin
-      if (req[t].active)
-        $display(
-            "tb:   entry %0d %s line %h state %s granted %0d rac %0d data %0d/%0d/%0d out %0d",
-            t,
-            req[t].op.name(),
-            req[t].addr,
-            dut.entries[t].state.name(),
-            req[t].granted,
-            rac[t].active,
-            rac[t].data_in,
-            rac[t].data_due,
-            fwd_busy(
-                rac[t].addr
-            ),
-            rac[t].victim_out
-        );
-    end
-    for (int f = 0; f < NUM_FWD; f++) begin
-      if (fwd[f].phase != FWD_IDLE)
-        $display("tb:   forward %0d %s line %h", f, fwd[f].phase.name(), fwd[f].addr);
-    end
+    failed = 1'b1;
     $fatal(1, "tracker test failed");
   endtask
 
@@ -1616,6 +1596,7 @@ module tb;
     if ($value$plusargs("seed=%d", rng)) rng = rng * 32'h9E37_79B9 + 1;
     cycle = 0;
     trace = $test$plusargs("trace");
+    failed = 1'b0;
     rst_n = 1'b0;
     alloc.valid = '0;
     alloc.req = '0;
@@ -1669,6 +1650,31 @@ module tb;
              fwd_waits, fwd_wakes, replays, errors_seen, checks);
     $display("PASS tracker");
     $finish;
+  end
+
+  // what was still open when a check failed
+  final begin
+    if (failed) begin
+      for (int t = 0; t < NUM_TRK; t++) begin
+        if (req[t].active)
+          $display(
+              "tb:   entry %0d %s line %h state %s granted %0d rac %0d data %0d/%0d out %0d",
+              t,
+              req[t].op.name(),
+              req[t].addr,
+              dut.entries[t].state.name(),
+              req[t].granted,
+              rac[t].active,
+              rac[t].data_in,
+              rac[t].data_due,
+              rac[t].victim_out
+          );
+      end
+      for (int f = 0; f < NUM_FWD; f++) begin
+        if (fwd[f].phase != FWD_IDLE)
+          $display("tb:   forward %0d %s line %h", f, fwd[f].phase.name(), fwd[f].addr);
+      end
+    end
   end
 
 endmodule

@@ -41,7 +41,7 @@ model:
 	$(MAKE) -C model BUILD=$(abspath $(BUILD))/model
 
 mutants:
-	SIM_CMD='$(SIM_CMD)' $(PYTHON) dv/mutants/run_mutants.py --ci
+	SIM_CMD='$(SIM_CMD)' SIM_BUILD_ERROR='$(SIM_BUILD_ERROR)' $(PYTHON) dv/mutants/run_mutants.py --ci
 
 clean:
 	rm -rf $(BUILD)

@@ -7,6 +7,7 @@ import concurrent.futures
 import csv
 import glob
 import os
+import re
 import shlex
 import shutil
 import subprocess
@@ -16,6 +17,8 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.csv")
 ENABLED = os.path.join(ROOT, "dv", "mutants", "units_in_ci.txt")
 WAIVED = os.path.join(ROOT, "dv", "mutants", "waived.txt")
+# how the simulator reports a design that does not build (see tools/tools.mk)
+BUILD_ERROR = os.environ.get("SIM_BUILD_ERROR", "")
 
 
 def flatten(path, copy_rtl, out, seen):
@@ -89,7 +92,7 @@ def run(row, template, timeout):
     text = open(log, errors="replace").read()
     if code == 0 and "PASS" in text and "FAIL" not in text:
         return row, "survived", log
-    if "PASS" not in text and "FAIL" not in text and ("rror" in text and "tb" not in text):
+    if BUILD_ERROR and re.search(BUILD_ERROR, text, re.M):
         return row, "build", log
     return row, "killed", log
 
@@ -101,8 +104,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=600)
     args = parser.parse_args()
     template = os.environ.get("SIM_CMD")
-    if not template:
-        raise SystemExit("SIM_CMD is not set (see tools/tools.mk)")
+    if not template or not BUILD_ERROR:
+        raise SystemExit("SIM_CMD and SIM_BUILD_ERROR must be set (see tools/tools.mk)")
     with open(TABLE) as handle:
         rows = list(csv.DictReader(handle))
     if args.ci:

@@ -60,8 +60,8 @@ Model state
 Every line that a message names gets a record, kept in a hash table by line
 address. The record holds the possible states of the line (below), the RAC
 entry with a request for the line, the RAC entry whose grant still waits for
-its Unblock, and the last cycle at which the cluster may have held the line
-in S.
+its Unblock, and for each core the last cycle at which that core may have held
+the line in S while the cluster held it in S.
 
 One state of a line consists of:
 
@@ -117,8 +117,9 @@ free or which follow from its rules:
   same line (for example a GetS that follows a FwdGetX).
 - Responses, snoops and requests may leave any time after they were decided.
   The line stays locked until the GrantAck, so a late response is checked
-  against the state it was decided in. An Upg decided while the cluster held
-  S is accepted after an Inv has taken the line away.
+  against the state it was decided in. An Upg decided while the cluster and
+  the requesting core held S is accepted after an Inv has taken the line
+  away, if the core may have held S at some point after its request.
 - A forward that meets a dirty line may be answered from the write-back
   buffer, before the PutM is seen, or from the cache.
 - A core that has written a line back may still receive one snoop for it.
@@ -151,8 +152,10 @@ Checks on outgoing messages
      - tag with the own cluster and the current epoch, attempt 0 and the next
        generation on a free RAC entry, one request per line, a core request
        for the line that needs it, no write-back buffer entry for the line.
-       In some state: GetS and GetX only for a line the cluster does not
-       hold, Upg only for one it holds in S
+       In some state: GetS only for a line the cluster does not hold. GetX
+       for a line it does not hold, or holds in S with an RdX waiting or an
+       Upg waiting from a core that no longer holds S. Upg only while the
+       cluster holds S, for an Upg from a core that still holds S
    * - fabric REQ retry
      - after a Nack only, same entry, line and generation, the next attempt,
        the same type (or GetX for an Upg), the escalation bit never cleared
@@ -187,8 +190,7 @@ An incoming fabric message is taken only if it passes the checks of
 ``interface.rst`` in their order: CRC, type, vnet, destination, source,
 epoch (and requester cluster), sequence window, RAC or write-back buffer
 entry, generation and attempt, address, and the type the entry expects.
-Data with grant 0 is treated as unexpected. Anything else has no effect, so
-a reaction to it fails the checks above. Forward legality by line state is
+Anything else has no effect, so a reaction to it fails the checks above. Forward legality by line state is
 part of the line states, as described above.
 
 The window check is exact while the model knows which forwards the block has
@@ -210,14 +212,17 @@ and a beat 1 with no beat 0 is dropped.
 Reset
 -----
 
-While ``rst_n`` is low the model clears every line and entry and expects no
-transfer on any port. An output of the block that completes at the first
-rising edge with ``rst_n`` low comes from registers that the same edge
-clears, so it is ignored. An input taken at that edge is a violation. It then expects no transfer for the sweep, 256 cycles
-(64 with ``BD_REDUCED``) less one cycle of tolerance, then ClusterReset, and
-no core request before a ClusterResetAck with the new epoch. The epoch
-advances by one at every cache reset. After a reset with ``por_n`` low the
-model takes the epoch from the ClusterReset, and 0 or 1 are accepted.
+While ``rst_n`` is low the model clears every line and entry, and a transfer
+on any port, in either direction, is a violation from the first rising edge
+with ``rst_n`` low. The model then expects no transfer for the sweep, 256
+cycles (64 with ``BD_REDUCED``) less one cycle of tolerance, then
+ClusterReset, and no core request before a ClusterResetAck with the new
+epoch.
+
+A reset with ``por_n`` low at any edge sets the expected epoch to 0. A reset
+without it advances the epoch by one, modulo 4. If the first reset of the
+simulation comes without ``por_n``, the epoch is taken from the first
+ClusterReset.
 
 Limits
 ------
@@ -257,7 +262,10 @@ listed.
        retry, Upg with GrantX, PutM and refill. A grant ahead of a waiting
        FwdGetX, a FwdGetX ahead of a GetS, NackSD after a silent drop. A
        forward served from the write-back buffer. Two readers on one fill.
-       Corrupted and duplicated messages ignored, poison carried
+       Corrupted and duplicated messages ignored, poison carried. GetX for
+       an RdX on a shared line and for an Upg whose core lost its copy.
+       Data with grant M or none to a GetS ignored. The epoch through 3 and
+       back to 0 at a power-on reset
    * - responses
      - DataE beside an exclusive L1, stale data, no request, DataM with the
        cluster in S, GrantX to a non-sharer, lost poison, beat 0 twice, WbAck
@@ -267,14 +275,17 @@ listed.
        GrantAck
    * - requests
      - GetS for a held line, Upg for a line never held, GetX with no core
-       request, stale epoch, bad CRC, Unblock without a grant or after a
-       corrupted Data, GetS for a line in the write-back buffer, PutM of a
-       clean line, PutM before the Unblock
+       request, Upg for an RdX, GetX for an Upg from a core in S, Upg from a
+       core that lost its copy, stale epoch, bad CRC, Unblock without a
+       grant or after a corrupted Data, Unblock after Data with grant M to a
+       GetS, DataE after Data with no grant, GetS for a line in the
+       write-back buffer, PutM of a clean line, PutM before the Unblock
    * - forwards
      - NackSD or ShAck for a dirty line, grant M for a clean line, two
        answers, answer to a replay or to forwards that fail the checks,
        InvAck to an illegal Inv, answer before the L1 recall
    * - ports
      - transfer during the sweep, wrong ClusterReset epoch, request before
-       ClusterResetAck, payload changed while ready was low, input taken at
-       the first edge of a reset, output in a later cycle of it
+       ClusterResetAck, payload changed while ready was low, input and
+       output taken at the first edge of a reset, output in a later cycle of
+       it, ClusterReset epoch 1 after a power-on reset

@@ -86,7 +86,7 @@ typedef struct {
   uint64_t addr;
   int rac;
   int unblock;
-  int64_t s_until;
+  int64_t s_until[NCORE];
   int ncfg;
   cfg_t cfg[MAXC];
 } line_t;
@@ -162,9 +162,8 @@ static int sweep_cycles = 256;
 static int64_t now;
 static int phase;
 static int sweep;
-static int reset_edges;
 static int cluster_id;
-static int epoch, epoch_known, epoch_after_por;
+static int epoch, epoch_known;
 static int por_in_reset;
 static int creset_sent, creset_acked;
 
@@ -368,6 +367,7 @@ static void table_insert(line_t *l) {
 
 static line_t *get_line(uint64_t addr) {
   line_t *l = find_line(addr);
+  int k;
   if (l) return l;
   if (!table || (table_used + 1) * 4 > (1 << table_bits) * 3) {
     line_t **old = table;
@@ -384,7 +384,7 @@ static line_t *get_line(uint64_t addr) {
   l->addr = addr;
   l->rac = -1;
   l->unblock = -1;
-  l->s_until = -1;
+  for (k = 0; k < NCORE; k++) l->s_until[k] = -1;
   l->ncfg = 1;
   l->cfg[0].excl = -1;
   table_insert(l);
@@ -514,13 +514,13 @@ static void closure(line_t *l) {
   }
 }
 
+/* the last cycle at which each core may have held S in a cluster that held S */
 static void note_s(line_t *l) {
-  int i;
+  int i, k;
   for (i = 0; i < l->ncfg; i++)
-    if (l->cfg[i].cl == CL_S) {
-      l->s_until = now;
-      return;
-    }
+    if (l->cfg[i].cl == CL_S)
+      for (k = 0; k < NCORE; k++)
+        if ((l->cfg[i].sharers >> k) & 1) l->s_until[k] = now;
 }
 
 /* line events */
@@ -537,7 +537,11 @@ typedef struct {
   int grant;
   int poison;
   int snp_op;
-  int64_t since;
+  int nwait;
+  struct {
+    uint8_t core, op;
+    int64_t cycle;
+  } wait[NCORE * NID];
   uint32_t tag;
   uint32_t fid;
   uint32_t data[16];
@@ -615,22 +619,40 @@ static int cfg_legal(const line_t *l, const cfg_t *c, const ev_t *e, char *why, 
         return 0;
       }
       return 1;
-    case EV_REQ:
+    case EV_REQ: {
+      int k, holder = -1;
       if (c->evicted || c->in_wbb) {
         snprintf(why, n, "no %s, since the line is in the write-back buffer", msg_name(e->type));
         return 0;
       }
-      if (e->type == M_UPG) {
-        if (c->cl == CL_S || (c->cl == CL_I && l->s_until >= e->since)) return 1;
-        snprintf(why, n, "no Upg, since the cluster holds the line in %s", cl_name(c->cl));
-        return 0;
-      }
-      if (c->cl != CL_I) {
+      if (c->cl == CL_E || c->cl == CL_M || (e->type == M_GETS && c->cl == CL_S)) {
         snprintf(why, n, "no %s, since the cluster holds the line in %s", msg_name(e->type),
                  cl_name(c->cl));
         return 0;
       }
-      return 1;
+      if (e->type == M_GETS || (e->type == M_GETX && c->cl == CL_I)) return 1;
+
+      /* an Upg decided while its core held S may leave after an Inv took the line */
+      for (k = 0; k < e->nwait; k++) {
+        int core = e->wait[k].core, in_s = (c->sharers >> core) & 1;
+        if (e->wait[k].op == OP_RDS) continue;
+        if (e->type == M_GETX && (e->wait[k].op == OP_RDX || !in_s)) return 1;
+        if (e->type == M_UPG && e->wait[k].op == OP_UPG &&
+            (c->cl == CL_S ? in_s : l->s_until[core] >= e->wait[k].cycle))
+          return 1;
+        if (e->wait[k].op == OP_UPG) holder = core;
+      }
+      if (e->type == M_GETX)
+        snprintf(why, n, "Upg rather than GetX, since the cluster holds the line in S and core %d "
+                 "with the waiting Upg still holds it (sharers 0x%02x)", holder, c->sharers);
+      else if (c->cl == CL_S)
+        snprintf(why, n, "GetX rather than Upg, since no core with a waiting Upg still holds the "
+                 "line in S (sharers 0x%02x)", c->sharers);
+      else
+        snprintf(why, n, "no Upg, since the cluster holds the line in I and no core with a "
+                 "waiting Upg held it in S after its request");
+      return 0;
+    }
     case EV_FWD_HOME:
       for (s = 0; s < MAXF && c->fwd[s].fid; s++) {
         const fslot_t *sl = &c->fwd[s];
@@ -937,10 +959,8 @@ void bd_tlm_tick(int64_t cycle, int rst_n, int por_n, int cid) {
     if (phase != PH_RESET) {
       clear_state();
       por_in_reset = 0;
-      reset_edges = 0;
       stats[ST_RESETS]++;
     }
-    reset_edges++;
     if (!por_n) por_in_reset = 1;
     phase = PH_RESET;
     return;
@@ -949,8 +969,8 @@ void bd_tlm_tick(int64_t cycle, int rst_n, int por_n, int cid) {
     phase = PH_SWEEP;
     sweep = 0;
     if (por_in_reset) {
-      epoch_known = 0;
-      epoch_after_por = 1;
+      epoch = 0;
+      epoch_known = 1;
     } else if (epoch_known) {
       epoch = (epoch + 1) & 3;
     }
@@ -958,11 +978,8 @@ void bd_tlm_tick(int64_t cycle, int rst_n, int por_n, int cid) {
   if (phase == PH_SWEEP && ++sweep >= sweep_cycles) phase = PH_OPEN;
 }
 
-/* an output may still complete at the first edge of a reset, from registers that the
-   same edge clears; the reset discards it */
-static int gate(const char *chan, int core_req, int inbound) {
+static int gate(const char *chan, int core_req) {
   if (phase == PH_UNKNOWN) return 0;
-  if (phase == PH_RESET && !inbound && reset_edges == 1) return 0;
   if (phase == PH_RESET) {
     violation(chan, "expected no transfer while rst_n is asserted; seen a transfer");
     return 0;
@@ -985,7 +1002,7 @@ void bd_tlm_core_req(int64_t cycle, int core, int op, int id, int64_t addr) {
   creq_t *r;
   now = cycle;
   snprintf(chan, sizeof chan, "core %d REQ", core);
-  if (!gate(chan, 1, 1)) return;
+  if (!gate(chan, 1)) return;
   stats[ST_CORE_REQ]++;
   if (trace)
     printf("tlm trace %lld: core %d REQ %s id %d line 0x%010llx\n", (long long)now, core,
@@ -1024,7 +1041,7 @@ void bd_tlm_core_rsp(int64_t cycle, int core, int op, int id, int64_t addr, int 
   ev_t e;
   now = cycle;
   snprintf(chan, sizeof chan, "core %d RSP", core);
-  if (!gate(chan, 0, 0)) return;
+  if (!gate(chan, 0)) return;
   stats[ST_CORE_RSP]++;
   snprintf(seen_text, sizeof seen_text, "%s id %d line 0x%010llx beat %d", rsp_name(op), id,
            (unsigned long long)line, beat);
@@ -1129,7 +1146,7 @@ void bd_tlm_core_snp(int64_t cycle, int core, int op, int64_t addr, int tag) {
   ev_t e;
   now = cycle;
   snprintf(chan, sizeof chan, "core %d SNP", core);
-  if (!gate(chan, 0, 0)) return;
+  if (!gate(chan, 0)) return;
   stats[ST_CORE_SNP]++;
   snprintf(seen_text, sizeof seen_text, "%s tag %d line 0x%010llx",
            op == SNP_INV ? "SnpInv" : "SnpShared", tag, (unsigned long long)line);
@@ -1201,7 +1218,7 @@ void bd_tlm_core_srsp(int64_t cycle, int core, int op, int id, int tag, int64_t 
   shalf_t *h = &srsp_half[core & 7];
   now = cycle;
   snprintf(chan, sizeof chan, "core %d SRSP", core);
-  if (!gate(chan, 0, 1)) return;
+  if (!gate(chan, 0)) return;
   stats[ST_CORE_SRSP]++;
   if (trace)
     printf("tlm trace %lld: %s op %d id %d tag %d line 0x%010llx beat %d\n", (long long)now, chan,
@@ -1253,13 +1270,15 @@ void bd_tlm_fab_out(int64_t cycle, int vnet, const svBitVecVal *hdr, const svBit
   ev_t e;
   now = cycle;
   snprintf(chan, sizeof chan, "fabric %s out", vnet_name(vnet));
-  if (!gate(chan, 0, 0)) return;
+  if (!gate(chan, 0)) return;
   stats[ST_FAB_OUT]++;
   decode(hdr, &h);
   tag_text(tagt, sizeof tagt, h.tag);
   snprintf(seen_text, sizeof seen_text, "%s src %d dst %d line 0x%010llx tag %s", msg_name(h.type),
            h.src, h.dst, (unsigned long long)h.addr, tagt);
-  if (trace) printf("tlm trace %lld: %s %s\n", (long long)now, chan, seen_text);
+  if (trace)
+    printf("tlm trace %lld: %s %s seq %u dst_epoch %d grant %d\n", (long long)now, chan, seen_text,
+           h.seq, h.dst_epoch, h.grant);
 
   if ((uint32_t)crc != crc_of(hdr, data, poison, dat))
     violation(chan, "expected CRC 0x%08x; seen 0x%08x on %s", crc_of(hdr, data, poison, dat),
@@ -1283,14 +1302,7 @@ void bd_tlm_fab_out(int64_t cycle, int vnet, const svBitVecVal *hdr, const svBit
       violation(chan, "expected one ClusterReset per reset; seen another");
       return;
     }
-    if (epoch_after_por && !epoch_known) {
-      if (h.dst_epoch > 1)
-        violation(chan, "expected epoch 0 or 1 after power-on; seen ClusterReset epoch %d",
-                  h.dst_epoch);
-      epoch = h.dst_epoch;
-      epoch_known = 1;
-      epoch_after_por = 0;
-    } else if (epoch_known && h.dst_epoch != epoch) {
+    if (epoch_known && h.dst_epoch != epoch) {
       violation(chan, "expected ClusterReset epoch %d; seen epoch %d", epoch, h.dst_epoch);
     } else if (!epoch_known) {
       epoch = h.dst_epoch;
@@ -1350,18 +1362,19 @@ void bd_tlm_fab_out(int64_t cycle, int vnet, const svBitVecVal *hdr, const svBit
         violation(chan, "expected one request per line, RAC entry %d has one; seen %s", l->rac,
                   seen_text);
       {
-        int k, i, found = 0;
-        int64_t since = -1;
+        int k, i;
+        e.nwait = 0;
         for (k = 0; k < NCORE; k++)
           for (i = 0; i < NID; i++) {
             const creq_t *q = &req[k][i];
             if (q->state != RQ_ACTIVE || q->addr != h.addr) continue;
-            if ((h.type == M_GETS && q->op == OP_RDS) || (h.type != M_GETS && q->op != OP_RDS)) {
-              found = 1;
-              if (since < 0 || q->cycle < since) since = q->cycle;
-            }
+            if ((h.type == M_GETS) != (q->op == OP_RDS)) continue;
+            e.wait[e.nwait].core = (uint8_t)k;
+            e.wait[e.nwait].op = q->op;
+            e.wait[e.nwait].cycle = q->cycle;
+            e.nwait++;
           }
-        if (!found)
+        if (!e.nwait)
           violation(chan, "expected no %s, since no core has a %s waiting for the line; seen %s",
                     msg_name(h.type), h.type == M_GETS ? "RdS" : "RdX or Upg", seen_text);
         for (i = 0; i < NWBB; i++)
@@ -1369,7 +1382,6 @@ void bd_tlm_fab_out(int64_t cycle, int vnet, const svBitVecVal *hdr, const svBit
             violation(chan, "expected no request while write-back buffer entry %d holds the line; "
                       "seen %s", i, seen_text);
         e.kind = EV_REQ;
-        e.since = since < 0 ? now : since;
         line_out(l, &e, chan, seen_text);
       }
       r->state = RAC_WAIT;
@@ -1464,15 +1476,16 @@ void bd_tlm_fab_in(int64_t cycle, int vnet, const svBitVecVal *hdr, const svBitV
   ev_t e;
   now = cycle;
   snprintf(chan, sizeof chan, "fabric %s in", vnet_name(vnet));
-  if (!gate(chan, 0, 1)) return;
+  if (!gate(chan, 0)) return;
   stats[ST_FAB_IN]++;
   decode(hdr, &h);
   if (trace) {
     char tagt[96];
     tag_text(tagt, sizeof tagt, h.tag);
-    printf("tlm trace %lld: %s %s src %d dst %d line 0x%010llx tag %s seq %u grant %d crc %s\n",
-           (long long)now, chan, msg_name(h.type), h.src, h.dst, (unsigned long long)h.addr, tagt,
-           h.seq, h.grant, (uint32_t)crc == crc_of(hdr, data, poison, dat) ? "ok" : "bad");
+    printf("tlm trace %lld: %s %s src %d dst %d line 0x%010llx tag %s seq %u dst_epoch %d grant %d "
+           "crc %s\n", (long long)now, chan, msg_name(h.type), h.src, h.dst,
+           (unsigned long long)h.addr, tagt, h.seq, h.dst_epoch, h.grant,
+           (uint32_t)crc == crc_of(hdr, data, poison, dat) ? "ok" : "bad");
   }
   stats[ST_IN_DROPPED]++;
 
@@ -1544,7 +1557,9 @@ void bd_tlm_fab_in(int64_t cycle, int vnet, const svBitVecVal *hdr, const svBitV
     if (h.t_gen != r->gen || h.t_attempt != r->attempt) return;
     if (h.addr != r->addr) return;
     if (h.type == M_GRANTX && r->type != M_UPG) return;
-    if (h.type == M_DATA && (h.grant == G_NONE || (h.grant == G_S && r->type != M_GETS))) return;
+    if (h.type == M_DATA && (h.grant == G_NONE || (h.grant == G_S && r->type != M_GETS) ||
+                             (h.grant == G_M && r->type == M_GETS)))
+      return;
     stats[ST_IN_DROPPED]--;
     if (h.type == M_NACK) {
       r->state = RAC_NACKED;

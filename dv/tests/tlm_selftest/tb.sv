@@ -434,6 +434,46 @@ module tb;
     expect_count("corrupted and duplicated messages ignored, poison carried", 0);
   endtask
 
+  task automatic legal_shared_ownership();
+    reset(1'b0);
+    fill(0, 0, REQ_RDS, LA, GRANT_S, value(15));
+    core_req(1, REQ_RDX, 0, LA);
+    fab_out(out_hdr(MSG_GETX, LA, own_tag(8)));
+    fab_in(home_hdr(MSG_DATA, LA, own_tag(8), GRANT_M), value(15));
+    l2_snp(0, SNP_INV, LA, 7);
+    core_srsp(0, SRSP_SNPACK, 0, 7, LA);
+    data_rsp(1, RSP_DATAM, 0, LA, value(15));
+    fab_out(out_hdr(MSG_UNBLOCK, LA, own_tag(8)));
+    grant_ack(1, 0, LA);
+    expect_count("GetX for an RdX while the cluster holds S", 0);
+
+    fill(0, 0, REQ_RDS, LB, GRANT_S, value(16), 2);
+    core_req(1, REQ_RDS, 1, LB);
+    data_rsp(1, RSP_DATAS, 1, LB, value(16));
+    grant_ack(1, 1, LB);
+    core_req(0, REQ_UPG, 1, LB);
+    l2_snp(0, SNP_INV, LB, 8);
+    core_srsp(0, SRSP_SNPACK, 0, 8, LB);
+    fab_out(out_hdr(MSG_GETX, LB, own_tag(1)));
+    fab_in(home_hdr(MSG_DATA, LB, own_tag(1), GRANT_M), value(16));
+    l2_snp(1, SNP_INV, LB, 9);
+    core_srsp(1, SRSP_SNPACK, 0, 9, LB);
+    data_rsp(0, RSP_DATAM, 1, LB, value(16));
+    fab_out(out_hdr(MSG_UNBLOCK, LB, own_tag(1)));
+    grant_ack(0, 1, LB);
+    expect_count("GetX for an Upg whose core lost its copy", 0);
+
+    core_req(2, REQ_RDS, 0, LC);
+    fab_out(out_hdr(MSG_GETS, LC, own_tag(16)));
+    fab_in(home_hdr(MSG_DATA, LC, own_tag(16), GRANT_M), value(17));
+    fab_in(home_hdr(MSG_DATA, LC, own_tag(16), GRANT_NONE), value(17));
+    fab_in(home_hdr(MSG_DATA, LC, own_tag(16), GRANT_E), value(18));
+    data_rsp(2, RSP_DATAE, 0, LC, value(18));
+    fab_out(out_hdr(MSG_UNBLOCK, LC, own_tag(16)));
+    grant_ack(2, 0, LC);
+    expect_count("Data with grant M or none to a GetS ignored", 0);
+  endtask
+
   // illegal sequences, one reset each
   task automatic bad_grants();
     reset(1'b0);
@@ -526,6 +566,29 @@ module tb;
     expect_count("GetX with no core request", 1);
 
     reset(1'b0);
+    fill(0, 0, REQ_RDS, LA, GRANT_S, value(1));
+    core_req(1, REQ_RDX, 0, LA);
+    fab_out(out_hdr(MSG_UPG, LA, own_tag(8)));
+    expect_count("Upg for an RdX", 1);
+
+    reset(1'b0);
+    fill(0, 0, REQ_RDS, LA, GRANT_S, value(1));
+    core_req(0, REQ_UPG, 1, LA);
+    fab_out(out_hdr(MSG_GETX, LA, own_tag(1)));
+    expect_count("GetX for an Upg whose core holds S", 1);
+
+    reset(1'b0);
+    fill(0, 0, REQ_RDS, LA, GRANT_S, value(1));
+    core_req(1, REQ_RDS, 0, LA);
+    data_rsp(1, RSP_DATAS, 0, LA, value(1));
+    grant_ack(1, 0, LA);
+    core_req(0, REQ_UPG, 1, LA);
+    l2_snp(0, SNP_INV, LA, 5);
+    core_srsp(0, SRSP_SNPACK, 0, 5, LA);
+    fab_out(out_hdr(MSG_UPG, LA, own_tag(1)));
+    expect_count("Upg for an Upg whose core lost its copy", 1);
+
+    reset(1'b0);
     core_req(0, REQ_RDS, 0, LA);
     fab_out(hdr(MSG_GETS, {1'b0, OWN}, HOME_NODE, LA, own_tag(0) ^ REQ_TAG_W'(1 << 15)));
     expect_count("request tag with a stale epoch", 1);
@@ -547,6 +610,20 @@ module tb;
     fab_in(home_hdr(MSG_DATA, LA, own_tag(0), GRANT_E), value(1), 1'b0, 1'b1);
     fab_out(out_hdr(MSG_UNBLOCK, LA, own_tag(0)));
     expect_count("Unblock after Data with a bad CRC", 1);
+
+    reset(1'b0);
+    core_req(0, REQ_RDS, 0, LA);
+    fab_out(out_hdr(MSG_GETS, LA, own_tag(0)));
+    fab_in(home_hdr(MSG_DATA, LA, own_tag(0), GRANT_M), value(1));
+    fab_out(out_hdr(MSG_UNBLOCK, LA, own_tag(0)));
+    expect_count("Unblock after Data with grant M to a GetS", 1);
+
+    reset(1'b0);
+    core_req(0, REQ_RDS, 0, LA);
+    fab_out(out_hdr(MSG_GETS, LA, own_tag(0)));
+    fab_in(home_hdr(MSG_DATA, LA, own_tag(0), GRANT_NONE), value(1));
+    data_rsp(0, RSP_DATAE, 0, LA, value(1));
+    expect_count("DataE after Data with no grant", 1);
 
     reset(1'b0);
     fill(0, 0, REQ_RDX, LA, GRANT_M, value(1));
@@ -681,11 +758,27 @@ module tb;
     @(negedge clk);
     fab_req_out_valid = 1'b0;
     fab_fwd_in_valid  = 1'b0;
-    expect_count("input taken at the first edge of a reset", 1);
+    expect_count("input and output taken at the first edge of a reset", 2);
     fab_out(out_hdr(MSG_GETS, LA, own_tag(0)));
     expect_count("output sent in the second cycle of a reset", 1);
     reset(1'b0);
     expect_count("reset after a reset", 0);
+
+    @(negedge clk);
+    rst_n = 1'b0;
+    por_n = 1'b0;
+    idle(3);
+    rst_n = 1'b1;
+    por_n = 1'b1;
+    epoch = '0;
+    idle(SWEEP_CYCLES);
+    fab_out(hdr(MSG_CLRESET, {1'b0, OWN}, HOME_NODE, '0, '0, 0, 2'd1));
+    expect_count("ClusterReset epoch 1 after a power-on reset", 1);
+    reset(1'b0);
+    reset(1'b0);
+    reset(1'b0);
+    reset(1'b1);
+    expect_count("epoch through 3 and back to 0 at power-on", 0);
   endtask
 
   initial begin
@@ -759,6 +852,7 @@ module tb;
     legal_upgrade_evict();
     legal_forward_orders();
     legal_wbb_forward();
+    legal_shared_ownership();
     bad_grants();
     bad_snoops();
     bad_requests();

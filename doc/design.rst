@@ -399,3 +399,55 @@ check result. Inbound RSP and DAT are always ready once the fabric side is
 open. FWD is ready when the forward handler has a free entry. Outbound
 messages are arbitrated round-robin per vnet, stamped with the source node
 and CRC, and registered.
+
+Storage
+-------
+
+Every array over 4,096 bits sits on the PDK's memory macros through the RAM
+wrappers ``bd_ram_sp`` (single-port) and ``bd_ram_1r1w``. Smaller ones are
+flops inside the wrappers. ``ecc.rst`` gives the tiling.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Size (full build)
+     - Wrapper
+   * - data, per bank
+     - 4,096 lines of eight 72-bit codewords and poison
+     - single-port
+   * - tags, per bank
+     - 256 sets of 16 x 30 bits
+     - single-port
+   * - directory, per bank
+     - 256 sets of 16 entries
+     - 1R1W
+   * - RAC line buffers
+     - 64 x 513
+     - 1R1W
+   * - write-back buffer
+     - 16 x 513
+     - single-port
+   * - core response buffers
+     - 4 lines per core
+     - flops
+   * - pseudo-LRU
+     - 15 bits per set
+     - flops
+
+Budgets
+-------
+
+A hit at no load is handshaked in cycle 0, registered by ingress, enters P0
+in cycle 1, and writes its line into the core's response buffer from P4, so
+its first beat is on the RSP port in cycle 6 (``top_hit_latency``).
+
+The four banks take one pass a cycle each. A core's response port moves half
+a line a cycle, and four response lines per core keep the banks from waiting
+on a slow core. Write-backs count as accesses because each takes a bank pass
+and answers a WbAck (``top_hit_throughput`` reports read hits and hits with
+25% RdX).
+
+Remote reads are limited by the 64 transaction IDs of the cluster: at 0.5 line
+a cycle each ID must turn around in 128 cycles, which leaves 8 cycles of the
+block around a 120-cycle fabric round trip (``top_remote_bw``).

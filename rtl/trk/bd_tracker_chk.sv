@@ -21,25 +21,27 @@ module bd_tracker_chk
     input logic [NUM_FWD-1:0] fwd_wake_q
 );
 
-  // pass and snoop handshakes
+  // pass and snoop handshakes, each compared with a copy taken at the previous edge
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
-    pass_t replay_pass;
-    pass_t done_pass;
+    pass_t replay_prev;
+    pass_t done_prev;
+    logic  replay_stall;
+    logic  done_stall;
 
-    // local copies, as $stable takes no element of an unpacked array in every simulator
-    assign replay_pass = replay_data[b];
-    assign done_pass   = done_data[b];
+    always_ff @(posedge clk) begin
+      replay_prev <= replay_data[b];
+      done_prev <= done_data[b];
+      replay_stall <= rst_n && replay_valid[b] && !replay_ready[b];
+      done_stall <= rst_n && done_valid[b] && !done_ready[b];
+    end
 
     a_replay_hold :
     assert property (@(posedge clk) disable iff (!rst_n)
-        replay_valid[b] && !replay_ready[b] |=> replay_valid[b] && $stable(
-        replay_pass
-    ));
+        replay_stall |-> replay_valid[b] && replay_data[b] == replay_prev)
+    else $error("replay %0d changed while stalled: %p then %p", b, replay_prev, replay_data[b]);
     a_done_hold :
     assert property (@(posedge clk) disable iff (!rst_n)
-        done_valid[b] && !done_ready[b] |=> done_valid[b] && $stable(
-        done_pass
-    ));
+        done_stall |-> done_valid[b] && done_data[b] == done_prev);
     a_replay_kind :
     assert property (@(posedge clk) disable iff (!rst_n)
         replay_valid[b] |-> replay_data[b].kind == PASS_REQ && replay_data[b].replay);
@@ -57,15 +59,17 @@ module bd_tracker_chk
   end
 
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
-    snoop_t snoop;
+    snoop_t snoop_prev;
+    logic   snoop_stall;
 
-    assign snoop = snp_data[c];
+    always_ff @(posedge clk) begin
+      snoop_prev  <= snp_data[c];
+      snoop_stall <= rst_n && snp_valid[c] && !snp_ready[c];
+    end
 
     a_snp_hold :
     assert property (@(posedge clk) disable iff (!rst_n)
-        snp_valid[c] && !snp_ready[c] |=> snp_valid[c] && $stable(
-        snoop
-    ));
+        snoop_stall |-> snp_valid[c] && snp_data[c] == snoop_prev);
     a_snp_core :
     assert property (@(posedge clk) disable iff (!rst_n)
         snp_valid[c] |-> snp_data[c].core == core_t'(c) && !snp_data[c].tag[SNP_TAG_FWD_BIT]);

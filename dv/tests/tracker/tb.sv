@@ -154,30 +154,64 @@ module tb;
   logic [NUM_CORES-1:0] snp_ready_d;
   logic [NUM_CORES-1:0] srsp_valid_d;
   srsp_line_t srsp_d[NUM_CORES];
+  logic [NUM_CORES-1:0] alloc_valid_q;
+  core_req_t [NUM_CORES-1:0] alloc_req_q;
+  logic wbb_retire_d;
+  line_addr_t wbb_retire_addr_d;
+  logic [NUM_RAC-1:0] rac_filling_d;
+
+  // every input of the design changes at the falling edge, so no simulator sees a race with
+  // the rising edge that its flops and assertions sample
+  logic [NUM_BANKS-1:0] lk_valid_n;
+  line_addr_t lk_addr_n[NUM_BANKS];
+  logic [NUM_BANKS-1:0] evt_valid_n;
+  bank_evt_t evt_n[NUM_BANKS];
+  logic [NUM_BANKS-1:0] done_ready_n;
+  logic [NUM_BANKS-1:0] replay_ready_n;
+  logic [NUM_CORES-1:0] snp_ready_n;
+  logic [NUM_CORES-1:0] srsp_valid_n;
+  srsp_line_t srsp_n[NUM_CORES];
+
+  always @(negedge clk) begin
+    lk_valid_n <= lk_valid_d;
+    lk_addr_n <= lk_addr_d;
+    evt_valid_n <= evt_valid_d;
+    evt_n <= evt_d;
+    done_ready_n <= done_ready_d;
+    replay_ready_n <= replay_ready_d;
+    snp_ready_n <= snp_ready_d;
+    srsp_valid_n <= srsp_valid_d;
+    srsp_n <= srsp_d;
+    alloc.valid <= alloc_valid_q;
+    alloc.req <= alloc_req_q;
+    wake.wbb_retire <= wbb_retire_d;
+    wake.wbb_retire_addr <= wbb_retire_addr_d;
+    wake.rac_filling <= rac_filling_d;
+  end
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_io
-    assign lookup[b].valid = lk_valid_d[b];
-    assign lookup[b].addr = lk_addr_d[b];
+    assign lookup[b].valid = lk_valid_n[b];
+    assign lookup[b].addr = lk_addr_n[b];
     assign lk_hit[b] = lookup[b].trk_hit;
     assign lk_owner[b] = lookup[b].trk_owner;
     assign lk_remote[b] = lookup[b].trk_remote;
     assign lk_mergeable[b] = lookup[b].trk_mergeable;
-    assign evt[b].valid = evt_valid_d[b];
-    assign evt[b].evt = evt_d[b];
+    assign evt[b].valid = evt_valid_n[b];
+    assign evt[b].evt = evt_n[b];
     assign done_valid[b] = done[b].valid;
     assign done_pass[b] = done[b].pass;
-    assign done[b].ready = done_ready_d[b];
+    assign done[b].ready = done_ready_n[b];
     assign replay_valid[b] = replay[b].valid;
     assign replay_pass[b] = replay[b].pass;
-    assign replay[b].ready = replay_ready_d[b];
+    assign replay[b].ready = replay_ready_n[b];
   end
 
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_core_io
     assign snp_valid[c] = snp[c].valid;
     assign snp_msg[c] = snp[c].snp;
-    assign snp[c].ready = snp_ready_d[c];
-    assign srsp[c].valid = srsp_valid_d[c];
-    assign srsp[c].srsp = srsp_d[c];
+    assign snp[c].ready = snp_ready_n[c];
+    assign srsp[c].valid = srsp_valid_n[c];
+    assign srsp[c].srsp = srsp_n[c];
     assign srsp_ready[c] = srsp[c].ready;
   end
 
@@ -634,7 +668,7 @@ module tb;
       schedule_install(r, RSP_DATAS, urand(1, 8));
     end
     rac[t].active = 1'b0;
-    wake.rac_filling[t] <= 1'b0;
+    rac_filling_d[t] <= 1'b0;
   endtask
 
   task automatic decode_fwd(input int b, input pass_t pass, output bank_evt_t e);
@@ -862,8 +896,8 @@ module tb;
         tb_queue[addr_bank(req[t].addr)].push_back(pass);
       end
     end
-    alloc.valid <= alloc_valid_d;
-    alloc.req   <= alloc_req_d;
+    alloc_valid_q <= alloc_valid_d;
+    alloc_req_q   <= alloc_req_d;
   endtask
 
   function automatic bit id_free(input int c, input int id);
@@ -1104,7 +1138,7 @@ module tb;
       if (!rac[t].data_in && cycle >= rac[t].data_due && !fwd_busy(rac[t].addr)) begin
         rac[t].data_in = 1'b1;
         rac[t].data_at = cycle;
-        wake.rac_filling[t] <= 1'b1;
+        rac_filling_d[t] <= 1'b1;
       end
       if (rac[t].data_in && rac[t].victim_out && !rac[t].fill_queued &&
           cycle - rac[t].data_at >= 3) begin
@@ -1141,11 +1175,11 @@ module tb;
     end
 
     // write-back buffer stand-in
-    wake.wbb_retire <= 1'b0;
+    wbb_retire_d <= 1'b0;
     for (int i = 0; i < wbb.size(); i++) begin
       if (cycle >= wbb[i].retire) begin
-        wake.wbb_retire <= 1'b1;
-        wake.wbb_retire_addr <= wbb[i].addr;
+        wbb_retire_d <= 1'b1;
+        wbb_retire_addr_d <= wbb[i].addr;
         wbb.delete(i);
         break;
       end
@@ -1598,11 +1632,11 @@ module tb;
     trace = $test$plusargs("trace");
     failed = 1'b0;
     rst_n = 1'b0;
-    alloc.valid = '0;
-    alloc.req = '0;
-    wake.wbb_retire = 1'b0;
-    wake.wbb_retire_addr = '0;
-    wake.rac_filling = '0;
+    wbb_retire_d = 1'b0;
+    wbb_retire_addr_d = '0;
+    rac_filling_d = '0;
+    alloc_valid_q = '0;
+    alloc_req_q = '0;
     lk_valid_d = '0;
     evt_valid_d = '0;
     done_ready_d = '0;

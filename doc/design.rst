@@ -313,7 +313,10 @@ merged onto a fill keep the line locked until the last GrantAck.
 Waiters on a line are woken oldest first when the lock is released. A forward
 that waits on a line goes behind the waiters already queued whose request the
 cluster's state for the line satisfies (RdS when the cluster holds S, E or M,
-any request when it holds E or M) and ahead of the rest. An entry waiting for
+any request when it holds E or M) and ahead of the rest. A waiting forward is
+also woken when its line goes remote (the owner's ``EVT_MISS``) and whenever a
+release leaves only remote-phase locks on the line, because the home may be
+holding the owner's request until the forward is answered. An entry waiting for
 a write-back buffer entry replays when an entry of its bank retires. An entry
 told ``EVT_RETRY`` replays after eight cycles.
 

@@ -612,7 +612,8 @@ write-back buffer and queues. While it is asserted and for 256 cycles after
 (64 in the reduced build) the directory is swept clear, and no port except
 APB accepts a transfer. The fabric ports then open, the cluster sends
 ClusterReset with its new epoch and waits for ClusterResetAck with that
-epoch, and only then do the core REQ ports open. Every line in the cluster,
+epoch, and only then do the core REQ ports open. If no ClusterResetAck with
+that epoch arrives within 4,096 cycles, the ClusterReset is sent again. Every line in the cluster,
 dirty ones included, is lost. The epoch advances by one at every cache reset,
 so messages sent before the reset are dropped as stale. The L1s must be reset
 and emptied whenever ``rst_n`` is asserted. They may hold a request valid

@@ -92,6 +92,28 @@ module bd_l2
   localparam int ERR_BANK0 = 9;
   localparam int NUM_ERR_SRC = ERR_BANK0 + NUM_BANKS;
 
+  // outputs take part in no transfer while the cache is in reset
+  logic [NUM_CORES-1:0] core_rsp_valid_unit;
+  logic [NUM_CORES-1:0] core_rsp_ready_unit;
+  logic [NUM_CORES-1:0] core_snp_valid_unit;
+  logic [NUM_CORES-1:0] core_snp_ready_unit;
+  logic fab_req_out_valid_unit;
+  logic fab_req_out_ready_unit;
+  logic fab_rsp_out_valid_unit;
+  logic fab_rsp_out_ready_unit;
+  logic fab_dat_out_valid_unit;
+  logic fab_dat_out_ready_unit;
+  assign core_rsp_valid = core_rsp_valid_unit & {NUM_CORES{rst_n}};
+  assign core_rsp_ready_unit = core_rsp_ready & {NUM_CORES{rst_n}};
+  assign core_snp_valid = core_snp_valid_unit & {NUM_CORES{rst_n}};
+  assign core_snp_ready_unit = core_snp_ready & {NUM_CORES{rst_n}};
+  assign fab_req_out_valid = fab_req_out_valid_unit & rst_n;
+  assign fab_req_out_ready_unit = fab_req_out_ready & rst_n;
+  assign fab_rsp_out_valid = fab_rsp_out_valid_unit & rst_n;
+  assign fab_rsp_out_ready_unit = fab_rsp_out_ready & rst_n;
+  assign fab_dat_out_valid = fab_dat_out_valid_unit & rst_n;
+  assign fab_dat_out_ready_unit = fab_dat_out_ready & rst_n;
+
   // unit interfaces
   bd_cfg_if cfg ();
   bd_init_if init ();
@@ -164,16 +186,16 @@ module bd_l2
       .rsp_wr(rsp_wr),
       .snp_trk(snp_trk),
       .snp_fwd(snp_fwd),
-      .core_rsp_valid(core_rsp_valid),
-      .core_rsp_ready(core_rsp_ready),
+      .core_rsp_valid(core_rsp_valid_unit),
+      .core_rsp_ready(core_rsp_ready_unit),
       .core_rsp_op(core_rsp_op),
       .core_rsp_id(core_rsp_id),
       .core_rsp_addr(core_rsp_addr),
       .core_rsp_beat(core_rsp_beat),
       .core_rsp_data(core_rsp_data),
       .core_rsp_poison(core_rsp_poison),
-      .core_snp_valid(core_snp_valid),
-      .core_snp_ready(core_snp_ready),
+      .core_snp_valid(core_snp_valid_unit),
+      .core_snp_ready(core_snp_ready_unit),
       .core_snp_op(core_snp_op),
       .core_snp_addr(core_snp_addr),
       .core_snp_tag(core_snp_tag)
@@ -299,14 +321,14 @@ module bd_l2
       .ctl_rsp(ctl_rsp),
       .fwd_dat(fwd_dat),
       .wbb_dat(wbb_dat),
-      .fab_req_out_valid(fab_req_out_valid),
-      .fab_req_out_ready(fab_req_out_ready),
+      .fab_req_out_valid(fab_req_out_valid_unit),
+      .fab_req_out_ready(fab_req_out_ready_unit),
       .fab_req_out_msg(fab_req_out_msg),
-      .fab_rsp_out_valid(fab_rsp_out_valid),
-      .fab_rsp_out_ready(fab_rsp_out_ready),
+      .fab_rsp_out_valid(fab_rsp_out_valid_unit),
+      .fab_rsp_out_ready(fab_rsp_out_ready_unit),
       .fab_rsp_out_msg(fab_rsp_out_msg),
-      .fab_dat_out_valid(fab_dat_out_valid),
-      .fab_dat_out_ready(fab_dat_out_ready),
+      .fab_dat_out_valid(fab_dat_out_valid_unit),
+      .fab_dat_out_ready(fab_dat_out_ready_unit),
       .fab_dat_out_msg(fab_dat_out_msg)
   );
 

@@ -275,6 +275,8 @@ module bd_core_ingress
     logic head_go;
     logic head_wb;
     logic head_fwd;
+    logic from_port;
+    logic taken;
     logic [SRSP_W-1:0] head;
 
     assign op = core_srsp_op_e'(core_srsp_op[c]);
@@ -356,7 +358,7 @@ module bd_core_ingress
     ) u_queue (
         .clk(clk),
         .rst_n(rst_n),
-        .in_valid(srsp_push[c]),
+        .in_valid(srsp_push[c] && !(from_port && taken)),
         .in_ready(srsp_space[c]),
         .in_data(srsp_in[c]),
         .out_valid(srsp_head_valid[c]),
@@ -369,8 +371,11 @@ module bd_core_ingress
     );
 
     // retire in arrival order, nothing passes a write-back still in the bank
-    assign srsp_head[c] = srsp_line_t'(head);
-    assign head_go = srsp_head_valid[c] && !wb_wait_q[c];
+    // With the queue empty, a snoop response or GrantAck is offered in the cycle
+    // it arrives, so a GrantAck frees its ID a cycle sooner. It is queued if not taken.
+    assign from_port = !srsp_head_valid[c] && srsp_push[c] && (srsp_in[c].op != SRSP_WBDATA);
+    assign srsp_head[c] = srsp_head_valid[c] ? srsp_line_t'(head) : srsp_in[c];
+    assign head_go = (srsp_head_valid[c] || from_port) && !wb_wait_q[c];
     assign head_wb = srsp_head[c].op == SRSP_WBDATA;
     assign head_fwd = (srsp_head[c].op != SRSP_GRANTACK) && srsp_head[c].tag[SNP_TAG_FWD_BIT];
     assign trk_valid[c] = head_go && !head_wb && !head_fwd;
@@ -380,8 +385,8 @@ module bd_core_ingress
       assign wb_offer[c][b] = head_go && head_wb && (addr_bank(srsp_head[c].addr) == bank_t'(b));
     end
 
-    assign srsp_pop[c] = (trk_valid[c] && trk_ready[c]) || (fwd_valid[c] && fwd_ready[c]) ||
-        (|wb_taken[c]);
+    assign taken = (trk_valid[c] && trk_ready[c]) || (fwd_valid[c] && fwd_ready[c]);
+    assign srsp_pop[c] = srsp_head_valid[c] && (taken || (|wb_taken[c]));
 
     assign wb_done[c] = evt_valid[wb_wait_bank_q[c]] &&
         (evt_data[wb_wait_bank_q[c]].kind == EVT_WB_DONE) &&

@@ -40,10 +40,19 @@ module bd_fab_out
 
   // req vnet, one source
   logic req_in_ready;
+  logic req_buf_valid;
+  logic req_bypass;
+  logic [FAB_MSG_W-1:0] req_buf_msg;
   fab_msg_t req_msg;
 
   assign req_msg = stamp_msg(rac_req.hdr, own_node);
   assign rac_req.ready = req_in_ready;
+
+  // A request goes straight to the port when the buffer is empty and the port
+  // takes it, which saves a cycle on every miss. The buffer holds it otherwise.
+  assign req_bypass = rac_req.valid && !req_buf_valid && fab_req_out_ready;
+  assign fab_req_out_valid = req_buf_valid || rac_req.valid;
+  assign fab_req_out_msg = req_buf_valid ? req_buf_msg : req_msg;
 
   bd_fifo #(
       .WIDTH(FAB_MSG_W),
@@ -51,12 +60,12 @@ module bd_fab_out
   ) u_req_buf (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(rac_req.valid),
+      .in_valid(rac_req.valid && !req_bypass),
       .in_ready(req_in_ready),
       .in_data(req_msg),
-      .out_valid(fab_req_out_valid),
+      .out_valid(req_buf_valid),
       .out_ready(fab_req_out_ready),
-      .out_data(fab_req_out_msg),
+      .out_data(req_buf_msg),
       // verilator lint_off PINCONNECTEMPTY
       // the fill level is not needed, in_ready says enough
       .count()

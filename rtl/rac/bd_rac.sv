@@ -294,12 +294,16 @@ module bd_rac
   trk_idx_t a_trk;
   logic a_try;
   logic a_go;
+  logic a_direct;
+  logic a_direct_go;
 
   logic b_valid_q;
   logic b_owner_q;
   rac_idx_t b_r_q;
   trk_idx_t b_trk_q;
   logic [RSP_SLOT_W-1:0] b_slot_q;
+  logic b_direct_q;
+  logic [BUF_W-1:0] b_line_q;
   logic b_fill_fire;
   logic b_free;
 
@@ -348,8 +352,16 @@ module bd_rac
   assign a_try = a_valid && b_free;
   assign a_go = a_try && rsp.rsv_grant;
 
-  assign rsp.rsv_valid = a_try;
-  assign rsp.rsv_core = a_trk[TRK_W-1-:CORE_W];
+  // With the engine idle and the victim out, an owner's data goes from the
+  // port into stage B in the cycle it arrives, so the buffer read is skipped.
+  // A GetS is left out because a reader can still merge in the next cycle and
+  // must be in the fill pass.
+  assign a_direct = dat_take && victim_out_q[dat_r] && (type_q[dat_r] != MSG_GETS) && !a_valid &&
+      !(b_valid_q && b_owner_q);
+  assign a_direct_go = a_direct && rsp.rsv_grant;
+
+  assign rsp.rsv_valid = a_try || a_direct;
+  assign rsp.rsv_core = a_direct ? dat_r[RAC_W-1-:CORE_W] : a_trk[TRK_W-1-:CORE_W];
   assign rsp.cancel_valid = 1'b0;
   assign rsp.cancel_core = '0;
   assign rsp.cancel_slot = '0;
@@ -377,8 +389,8 @@ module bd_rac
       .wdata({dat_in.poison, dat_in.data})
   );
 
-  assign buf_data   = buf_rdata[LINE_W-1:0];
-  assign buf_poison = buf_rdata[LINE_W];
+  assign buf_data   = b_direct_q ? b_line_q[LINE_W-1:0] : buf_rdata[LINE_W-1:0];
+  assign buf_poison = b_direct_q ? b_line_q[LINE_W] : buf_rdata[LINE_W];
 
   // merges seen in this cycle, so a fill offered now carries them
   logic [NUM_RAC-1:0] merge_hit;
@@ -471,12 +483,21 @@ module bd_rac
       b_trk_q <= '0;
       b_slot_q <= '0;
     end else if (b_free) begin
-      b_valid_q <= a_go;
-      b_owner_q <= !a_serve;
-      b_r_q <= a_r;
-      b_trk_q <= a_trk;
+      b_valid_q <= a_go || a_direct_go;
+      b_owner_q <= !a_serve || a_direct_go;
+      b_r_q <= a_direct_go ? dat_r : a_r;
+      b_trk_q <= a_direct_go ? trk_idx_t'(dat_r) : a_trk;
       b_slot_q <= rsp.rsv_slot;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) b_direct_q <= 1'b0;
+    else if (b_free) b_direct_q <= a_direct_go;
+  end
+
+  always_ff @(posedge clk) begin
+    if (b_free && a_direct_go) b_line_q <= {dat_in.poison, dat_in.data};
   end
 
   // Unblock after the fill pass has installed the line
@@ -563,7 +584,7 @@ module bd_rac
 
       // answers
       if (dat_take) begin
-        st_q[dat_r] <= R_DATA;
+        st_q[dat_r] <= a_direct_go ? R_FILL : R_DATA;
         grant_q[dat_r] <= dat_in.hdr.grant;
         has_data_q[dat_r] <= 1'b1;
       end

@@ -303,6 +303,31 @@ module tb;
       end
     end
 
+    // snoop response channel, taken first because a message can leave in its arrival cycle
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (core_srsp_valid[c] && core_srsp_ready[c]) begin
+        srsp_msg_t m;
+        logic two;
+        m   = send_q[c][0];
+        two = m.op inside {SRSP_WBDATA, SRSP_SNPACKDATA};
+        if (m.fault == BEAT1_ALONE) begin
+          srsp_err_expect[c]++;
+          void'(send_q[c].pop_front());
+        end else if (m.fault == BEAT0_CUT) begin
+          srsp_err_expect[c]++;
+          void'(send_q[c].pop_front());
+        end else if (!two || send_beat[c] == 1) begin
+          if (wb_pending[c]) waited_behind_wb++;
+          if (m.op == SRSP_GRANTACK) core_id_out[c][m.id] = 1'b0;
+          expect_out[c].push_back(m);
+          void'(send_q[c].pop_front());
+          send_beat[c] = 0;
+        end else begin
+          send_beat[c] = 1;
+        end
+      end
+    end
+
     // write-back passes
     for (int b = 0; b < NUM_BANKS; b++) begin
       if (wb_valid[b] && wb_ready[b]) begin
@@ -369,31 +394,6 @@ module tb;
         end
         if (hit < 0) $fatal(1, "unexpected error record %p", err.rec);
         err_expect.delete(hit);
-      end
-    end
-
-    // snoop response channel
-    for (int c = 0; c < NUM_CORES; c++) begin
-      if (core_srsp_valid[c] && core_srsp_ready[c]) begin
-        srsp_msg_t m;
-        logic two;
-        m   = send_q[c][0];
-        two = m.op inside {SRSP_WBDATA, SRSP_SNPACKDATA};
-        if (m.fault == BEAT1_ALONE) begin
-          srsp_err_expect[c]++;
-          void'(send_q[c].pop_front());
-        end else if (m.fault == BEAT0_CUT) begin
-          srsp_err_expect[c]++;
-          void'(send_q[c].pop_front());
-        end else if (!two || send_beat[c] == 1) begin
-          if (wb_pending[c]) waited_behind_wb++;
-          if (m.op == SRSP_GRANTACK) core_id_out[c][m.id] = 1'b0;
-          expect_out[c].push_back(m);
-          void'(send_q[c].pop_front());
-          send_beat[c] = 0;
-        end else begin
-          send_beat[c] = 1;
-        end
       end
     end
   endtask

@@ -1,0 +1,24 @@
+# simulator: {files} {cfiles} {seed} {top} {plusargs} {defines} are filled in by dv/run_tests.py
+SIM_CMD ?= poppy sim --top {top} --seed {seed} -f {files} {defines} {cfiles} +seed={seed} {plusargs}
+SIM_NAME := poppy
+# a line the simulator prints when the design does not compile
+SIM_BUILD_ERROR := ^[^ :]+:[0-9]+(:[0-9]+)?: error:
+
+# elaboration check: latches, loops, undriven and multiply driven nets
+ELAB_CMD = gatesyn lint --rules chip --no-latches --portable --empty-blackboxes
+
+# synthesis, driven by the SYNTH_* variables in the environment
+SYNTH_TOOL = gatesyn
+SYNTH_CMD = gatesyn tools/synth.tcl
+SYNTH_THREADS ?= 4
+SYNTH_SUMMARY = $(PYTHON) tools/synth_summary.py
+
+# layout under OpenROAD-flow-scripts
+PNR_TOOL = laypnr
+PNR_FLOW_ARGS = OPENROAD_EXE=$(shell command -v laypnr) \
+	PRE_FLOORPLAN_TCL=$(abspath tools/pnr_ports.tcl)
+PNR_THREADS ?= 4
+
+# equivalence of a netlist with its RTL
+EQ_TOOL = eqcheck
+EQ_CMD = sh tools/eqcheck.sh

@@ -1,0 +1,27 @@
+PNR_CONFIG_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+SYN_DIR := $(abspath $(PNR_CONFIG_DIR)/..)
+include $(SYN_DIR)/asap7.mk
+
+export PLATFORM = asap7
+
+# the top and its netlist come from the project's Makefile
+export DESIGN_NAME = $(PNR_TOP)
+export DESIGN_NICKNAME = $(PNR_TOP)
+export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
+export VERILOG_FILES = $(PNR_NETLIST)
+export SDC_FILE = $(SYN_DIR)/bd_l2.sdc
+
+# macros
+export ADDITIONAL_LEFS = $(MACRO_LEFS)
+export ADDITIONAL_LIBS = $(MACRO_LIBS)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.60

@@ -1,0 +1,72 @@
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+read_spef $::env(RESULTS_DIR)/6_final.spef
+set_propagated_clock [all_clocks]
+
+set failures {}
+
+# timing at each corner
+puts [format "%-8s %10s %10s %10s %10s" corner setup_ws setup_tns hold_ws hold_tns]
+foreach corner $::env(CORNERS) {
+  set setup [worst_slack -max -corner $corner]
+  set hold [worst_slack -min -corner $corner]
+  set setup_total [total_negative_slack -max -corner $corner]
+  set hold_total [total_negative_slack -min -corner $corner]
+  puts [format "%-8s %10.1f %10.1f %10.1f %10.1f" $corner \
+    $setup $setup_total $hold $hold_total]
+  if { $setup < 0 } {
+    lappend failures "setup at $corner"
+  }
+  if { $hold < 0 } {
+    lappend failures "hold at $corner"
+  }
+}
+
+foreach corner $::env(CORNERS) {
+  puts "\nworst setup path at $corner"
+  report_checks -path_delay max -corner $corner -format end -group_path_count 5
+  puts "\nworst hold path at $corner"
+  report_checks -path_delay min -corner $corner -format end -group_path_count 5
+}
+
+# routing
+set block [ord::get_db_block]
+set unrouted 0
+foreach net [$block getNets] {
+  if { [$net getSigType] in {POWER GROUND} } {
+    continue
+  }
+  if { [llength [$net getITerms]] + [llength [$net getBTerms]] < 2 } {
+    continue
+  }
+  if { [$net getWire] == "NULL" } {
+    incr unrouted
+  }
+}
+
+set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
+if { ![file exists $drc_file] } {
+  lappend failures "no router DRC report"
+  set violations -1
+} else {
+  set channel [open $drc_file r]
+  set violations [regexp -all -line {^\s*violation type:} [read $channel]]
+  close $channel
+}
+
+puts "\nunrouted nets $unrouted"
+puts "router DRC violations $violations"
+puts "instances [llength [$block getInsts]]"
+puts "core area [format %.1f [expr { [ord::dbu_to_microns 1] ** 2 * [[$block getCoreArea] area] }]] um2"
+
+if { $unrouted > 0 } {
+  lappend failures "unrouted nets"
+}
+if { $violations != 0 } {
+  lappend failures "router DRC"
+}
+if { [llength $failures] > 0 } {
+  puts "sign-off failed: [join $failures {, }]"
+  exit 1
+}
+puts "sign-off passed"

@@ -104,11 +104,28 @@ EQ_ROUTED := $(PNR_BUILD)/$(EQ_UNIT)/results/asap7/$(EQ_UNIT)/base/6_final.v
 equivalence = EQ_FILES=$(RTL_FULL) EQ_LIBS='$(ASAP7_WC_LIBS)' EQ_MACRO_LIBS='$(MACRO_LIBS)' \
 	EQ_THREADS=$(SYNTH_THREADS) $(EQ_CMD) $(EQ_UNIT) $(1) $(SYN_BUILD)/$(EQ_UNIT)/stages $(2)
 
-.PHONY: eqcheck eqcheck-routed
+.PHONY: equiv equiv-routed
 
-eqcheck:
+equiv:
 	$(call synthesize,$(EQ_UNIT),$(RTL_FULL),$(SYN_BUILD)/$(EQ_UNIT))
 	$(call equivalence,$(SYN_BUILD)/$(EQ_UNIT)/$(EQ_UNIT).v,$(EQ_BUILD)/$(EQ_UNIT)/synth)
 
-eqcheck-routed: pnr-$(EQ_UNIT)
+equiv-routed:
 	$(call equivalence,$(EQ_ROUTED),$(EQ_BUILD)/$(EQ_UNIT)/routed)
+
+# line and branch coverage of the RTL under Verilator
+COVERAGE_BUILD := $(BUILD)/coverage
+COVERAGE_JOBS ?= 4
+COVERAGE_MIN := 90
+VERILATOR_COVERAGE ?= verilator_coverage
+
+.PHONY: coverage
+
+coverage:
+	@status=0; \
+	$(PYTHON) dv/coverage/run_coverage.py --jobs $(COVERAGE_JOBS) --out $(COVERAGE_BUILD) \
+		--verilator $(VERILATOR) --verilator-coverage $(VERILATOR_COVERAGE) || status=1; \
+	$(PYTHON) dv/coverage/report.py --data $(COVERAGE_BUILD)/merged.dat \
+		--exclusions dv/coverage/exclusions.txt --out $(COVERAGE_BUILD) --min $(COVERAGE_MIN) \
+		--verilator-coverage $(VERILATOR_COVERAGE) || status=1; \
+	exit $$status

@@ -29,11 +29,11 @@ Make targets
      - synthesis and layout of each unit in ``PNR_UNITS`` (``bd_wbb`` by
        default), then the sign-off report
      - ``build/pnr/UNIT``
-   * - ``make eqcheck``
+   * - ``make equiv``
      - equivalence of the synthesized netlist of ``EQ_UNIT`` (``bd_wbb`` by
        default) with its RTL
      - ``build/eq/UNIT/synth``
-   * - ``make eqcheck-routed``
+   * - ``make equiv-routed``
      - the same for the routed netlist
      - ``build/eq/UNIT/routed``
 

@@ -59,9 +59,13 @@ module bd_fabric_model
     msg = from_port(vnet, bits);
     if (!check_dut_msg(msg)) return;
     dut_sent.push_back(msg);
+    dut_sent_cycle.push_back(cycle);
 
     // the cluster holds a line alone when it sends it, so the data must be the latest
-    if (msg.vnet == VNET_DAT) shadow_check(msg.hdr.addr, msg.data, "dut out");
+    if (msg.vnet == VNET_DAT && msg.poison) begin
+      dut_poisoned_lines++;
+      poison_check(msg.hdr.addr, msg.data, '1, "dut out");
+    end else if (msg.vnet == VNET_DAT) shadow_check(msg.hdr.addr, msg.data, "dut out");
     if (msg.hdr.msg_type == MSG_CLRESET) begin
       dut_epoch = msg.hdr.dst_epoch;
       dut_registered = 1;
@@ -82,7 +86,13 @@ module bd_fabric_model
 
   function automatic void delivered(vnet_e vnet);
     if (shown[vnet].fault != 0) faults_delivered++;
-    else if (shown[vnet].hdr.msg_type == MSG_CLRESETACK) cluster_acked = 1;
+    else if (shown[vnet].hdr.msg_type == MSG_CLRESETACK) begin
+      cluster_acks++;
+      if (shown[vnet].hdr.dst_epoch == dut_epoch && !cluster_acked) begin
+        cluster_acked = 1;
+        cluster_ack_cycle = cycle;
+      end
+    end
     dut_received.push_back(shown[vnet]);
     showing[vnet] = 0;
   endfunction

@@ -95,6 +95,11 @@ module bd_home_model
   // the DUT may legally send stale messages only after its own cache reset
   function automatic void drop(tb_msg_t msg, string why);
     home_dropped++;
+    if (msg.fault != 0) begin
+      home_faults_dropped++;
+      note("home", $sformatf("dropped copy (%s): %s", why, msg_text(msg)));
+      return;
+    end
     if (msg.hdr.src == DUT_NODE && !dut_was_reset)
       fail("home", $sformatf("dropped (%s): %s", why, msg_text(msg)));
   endfunction
@@ -229,6 +234,7 @@ module bd_home_model
       drop(msg, "tag not newer");
       return;
     end
+    if (msg.fault != 0) home_faults_taken++;
     seen_req[cluster][slot] = 1;
     last_req[cluster][slot] = {msg.hdr.tag.gen, msg.hdr.tag.attempt};
     entry = line_of(addr);
@@ -352,6 +358,7 @@ module bd_home_model
       drop(msg, "PutM tag not newer");
       return;
     end
+    if (msg.fault != 0) home_faults_taken++;
     seen_putm[cluster][slot] = 1;
     last_putm[cluster][slot] = {msg.hdr.tag.gen, msg.hdr.tag.attempt};
     send(MSG_WBACK, cluster, addr, msg.hdr.tag);
@@ -364,6 +371,7 @@ module bd_home_model
       entry.data = msg.data;
       entry.poison = msg.poison;
       entry.txn.putm_from_requester = 1;
+      home_putm_from_requester++;
     end else home_stale_putm++;
     lines[addr] = entry;
   endfunction
@@ -408,7 +416,7 @@ module bd_home_model
         end
         lines[addr] = entry;
       end
-    end
+    end else home_duplicate_resets++;
     tag = '0;
     tag.cluster = cluster_t'(cluster);
     tag.epoch = msg.hdr.dst_epoch;
@@ -504,5 +512,18 @@ module bd_home_model
   function automatic logic [NUM_CLUSTERS-1:0] sharers_of(line_addr_t addr);
     return line_of(addr).sharers;
   endfunction
+
+  // memory as tests see it
+  always @(negedge clk) begin
+    foreach (watch_lines[i]) begin
+      home_line_t entry;
+      longint unsigned value;
+      entry = line_of(watch_lines[i]);
+      watch_poison[i] = entry.poison;
+      watch_owner[i] = entry.owner;
+      watch_value_ok[i] = line_value(watch_lines[i], entry.data, value);
+      watch_value[i] = value;
+    end
+  end
 
 endmodule

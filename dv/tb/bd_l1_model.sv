@@ -58,6 +58,7 @@ module bd_l1_model
     bit wb;
     bit busy;
     line_t data;
+    logic [BEATS-1:0] poison;
   } line_entry_t;
 
   typedef struct {
@@ -66,6 +67,7 @@ module bd_l1_model
     snp_tag_t tag;
     line_addr_t addr;
     line_t data;
+    logic [BEATS-1:0] poison;
   } srsp_item_t;
 
   logic req_valid_q;
@@ -93,6 +95,7 @@ module bd_l1_model
   txn_id_t rsp_first_id;
   line_addr_t rsp_first_addr;
   beat_t rsp_first_data;
+  logic rsp_first_poison;
   int rsp_first_latency;
   int snp_stall;
 
@@ -103,6 +106,7 @@ module bd_l1_model
     entry.wb = 0;
     entry.busy = 0;
     entry.data = '0;
+    entry.poison = '0;
     return entry;
   endfunction
 
@@ -121,13 +125,14 @@ module bd_l1_model
   endfunction
 
   function automatic void push_srsp(core_srsp_op_e op, txn_id_t id, snp_tag_t tag, line_addr_t addr,
-                                    line_t data);
+                                    line_t data, logic [BEATS-1:0] poison);
     srsp_item_t item;
-    item.op   = op;
-    item.id   = id;
-    item.tag  = tag;
+    item.op = op;
+    item.id = id;
+    item.tag = tag;
     item.addr = addr;
     item.data = data;
+    item.poison = poison;
     srsp_queue.push_back(item);
   endfunction
 
@@ -166,7 +171,7 @@ module bd_l1_model
     entry = line_of(addr);
     if (entry.state == CL_M) begin
       note(name, $sformatf("%s WbData", hex_addr(addr)));
-      push_srsp(SRSP_WBDATA, '0, '0, addr, entry.data);
+      push_srsp(SRSP_WBDATA, '0, '0, addr, entry.data, entry.poison);
       entry.wb = 1;
       put_line(addr, entry);
       l1_wb[core]++;
@@ -182,7 +187,8 @@ module bd_l1_model
     case (kind)
       CMD_LOAD: begin
         if (entry.state != CL_I) begin
-          shadow_check(addr, entry.data, name);
+          if (entry.poison != 0) poison_check(addr, entry.data, entry.poison, name);
+          else shadow_check(addr, entry.data, name);
           return 1;
         end
         return issue(REQ_RDS, addr, 0);
@@ -191,7 +197,8 @@ module bd_l1_model
         if (entry.state == CL_E) change_state(addr, CL_M);
         entry = line_of(addr);
         if (entry.state == CL_M) begin
-          entry.data = shadow_store(addr);
+          entry.data   = shadow_store(addr);
+          entry.poison = '0;
           put_line(addr, entry);
           note(name, $sformatf("%s store %0d", hex_addr(addr), store_count));
           return 1;
@@ -208,7 +215,7 @@ module bd_l1_model
 
   // a grant has arrived
   function automatic void install(core_rsp_op_e op, txn_id_t id, line_addr_t addr, line_t data,
-                                  bit poison, int first_beat);
+                                  logic [BEATS-1:0] poison, int first_beat);
     line_entry_t entry;
     cl_state_e state;
     rsp_rec_t record;
@@ -239,27 +246,31 @@ module bd_l1_model
     if (!legal)
       fail(name, $sformatf("%s answers %s for %s", op.name(), requests[id].op.name(), hex_addr(addr)
            ));
-    if (poison) fail(name, $sformatf("poisoned %s for %s", op.name(), hex_addr(addr)));
     entry = line_of(addr);
     if (op == RSP_GRANTX) begin
       if (entry.state != CL_S)
         fail(name, $sformatf(
              "GrantX for %s, which the core holds in %s", hex_addr(addr), entry.state.name()));
-      data = entry.data;
-    end
-    shadow_check(addr, data, name);
+      data   = entry.data;
+      poison = entry.poison;
+    end else if (poison != 0) l1_poisoned_beats += $countones(poison);
+    l1_last_poison[core] = poison;
+    if (poison != 0) poison_check(addr, data, poison, name);
+    else shadow_check(addr, data, name);
     case (op)
       RSP_DATAS: state = CL_S;
       RSP_DATAE: state = CL_E;
       default:   state = CL_M;
     endcase
-    entry.data = data;
+    entry.data   = data;
+    entry.poison = poison;
     put_line(addr, entry);
     change_state(addr, state);
     note(name, $sformatf("%s %s id %0d", hex_addr(addr), op.name(), id));
     if (requests[id].store) begin
       entry = line_of(addr);
       entry.data = shadow_store(addr);
+      entry.poison = '0;
       put_line(addr, entry);
       note(name, $sformatf("%s store %0d", hex_addr(addr), store_count));
     end
@@ -271,7 +282,7 @@ module bd_l1_model
     l1_rsp_log[core].push_back(record);
     if (first_beat > first_beat_max) first_beat_max = first_beat;
     responses_delivered++;
-    push_srsp(SRSP_GRANTACK, id, '0, addr, '0);
+    push_srsp(SRSP_GRANTACK, id, '0, addr, '0, '0);
     if (l1_mode == MODE_STREAM) evict(addr);
   endfunction
 
@@ -281,6 +292,7 @@ module bd_l1_model
     line_entry_t  entry;
     op   = core_rsp_op_e'(rsp_op);
     addr = rsp_addr[PA_W-1:LINE_OFFSET_W];
+    if ($isunknown(rsp_poison)) fail(name, $sformatf("%s with unknown poison", op.name()));
     if (rsp_addr[LINE_OFFSET_W-1:0] != 0)
       fail(name, $sformatf("response address %h has offset bits set", rsp_addr));
     if (rsp_half && (op != rsp_first_op || rsp_beat != 1'b1)) begin
@@ -304,7 +316,7 @@ module bd_l1_model
       end
       RSP_GRANTX: begin
         if (rsp_beat != 1'b0) fail(name, "GrantX with beat 1");
-        install(op, rsp_id, addr, '0, rsp_poison, int'(cycle - requests[rsp_id].handshake));
+        install(op, rsp_id, addr, '0, '0, int'(cycle - requests[rsp_id].handshake));
       end
       RSP_DATAS, RSP_DATAE, RSP_DATAM: begin
         if (!rsp_half) begin
@@ -318,14 +330,15 @@ module bd_l1_model
           rsp_first_addr = addr;
           rsp_first_data = rsp_data;
           rsp_first_latency = int'(cycle - requests[rsp_id].handshake);
-          if (rsp_poison) fail(name, $sformatf("poisoned beat 0 for %s", hex_addr(addr)));
+          rsp_first_poison = rsp_poison;
         end else begin
           rsp_half = 0;
           if (rsp_id != rsp_first_id || addr != rsp_first_addr) begin
             fail(name, "beat 1 with another id or address than beat 0");
             return;
           end
-          install(op, rsp_id, addr, {rsp_data, rsp_first_data}, rsp_poison, rsp_first_latency);
+          install(op, rsp_id, addr, {rsp_data, rsp_first_data}, {rsp_poison, rsp_first_poison},
+                  rsp_first_latency);
         end
       end
       default: fail(name, $sformatf("response opcode %0d", rsp_op));
@@ -349,7 +362,8 @@ module bd_l1_model
          ));
     answer = SRSP_SNPACK;
     if (!entry.wb && entry.state == CL_M) answer = SRSP_SNPACKDATA;
-    push_srsp(answer, '0, snp_tag, addr, answer == SRSP_SNPACKDATA ? entry.data : '0);
+    push_srsp(answer, '0, snp_tag, addr, answer == SRSP_SNPACKDATA ? entry.data : '0,
+              answer == SRSP_SNPACKDATA ? entry.poison : '0);
     if (entry.state != CL_I) begin
       if (snp_op == SNP_INV) change_state(addr, CL_I);
       else change_state(addr, CL_S);
@@ -390,7 +404,7 @@ module bd_l1_model
 
   // an early request waits on the port for the first cycle it opens
   function automatic bit may_send();
-    return req_open || (l1_early && cluster_acked);
+    return req_open || l1_eager || (l1_early && cluster_acked);
   endfunction
 
   function automatic void generate_work();
@@ -507,7 +521,7 @@ module bd_l1_model
         srsp_beat <= srsp_second;
         srsp_data <= srsp_second ? srsp_queue[0].data[BEAT_W+:BEAT_W] :
             srsp_queue[0].data[0+:BEAT_W];
-        srsp_poison <= 1'b0;
+        srsp_poison <= srsp_queue[0].poison[srsp_second];
       end
       srsp_valid_q <= srsp_shown;
 

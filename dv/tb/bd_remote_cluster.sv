@@ -33,6 +33,7 @@ module bd_remote_cluster
   typedef struct {
     cl_state_e state;
     line_t data;
+    bit poison;
     bit busy;
     int wb;
   } line_entry_t;
@@ -41,6 +42,7 @@ module bd_remote_cluster
     bit active;
     line_addr_t addr;
     line_t data;
+    bit poison;
     logic [GEN_W-1:0] gen;
   } wb_entry_t;
 
@@ -61,6 +63,7 @@ module bd_remote_cluster
     if (lines.exists(addr)) return lines[addr];
     entry.state = CL_I;
     entry.data = '0;
+    entry.poison = 0;
     entry.busy = 0;
     entry.wb = -1;
     return entry;
@@ -128,7 +131,8 @@ module bd_remote_cluster
     case (kind)
       CMD_LOAD: begin
         if (entry.state != CL_I) begin
-          shadow_check(addr, entry.data, NAME);
+          if (entry.poison) poison_check(addr, entry.data, '1, NAME);
+          else shadow_check(addr, entry.data, NAME);
           return 1;
         end
         return issue(MSG_GETS, addr, 0);
@@ -137,7 +141,8 @@ module bd_remote_cluster
         if (entry.state == CL_E) change_state(addr, CL_M);
         entry = line_of(addr);
         if (entry.state == CL_M) begin
-          entry.data = shadow_store(addr);
+          entry.data   = shadow_store(addr);
+          entry.poison = 0;
           put_line(addr, entry);
           note(NAME, $sformatf("%s store %0d", hex_addr(addr), store_count));
           return 1;
@@ -156,6 +161,7 @@ module bd_remote_cluster
           wbs[slot].active = 1;
           wbs[slot].addr = addr;
           wbs[slot].data = entry.data;
+          wbs[slot].poison = entry.poison;
           wbs[slot].gen++;
           tag = '0;
           tag.cluster = cluster_t'(NODE);
@@ -163,6 +169,7 @@ module bd_remote_cluster
           tag.gen = wbs[slot].gen;
           msg = make_msg(MSG_PUTM, NODE, HOME_NODE, addr, tag);
           msg.data = entry.data;
+          msg.poison = entry.poison;
           fabric_send(msg);
           entry.wb = slot;
           put_line(addr, entry);
@@ -181,6 +188,7 @@ module bd_remote_cluster
     int requester;
     bit from_wb;
     line_t data;
+    bit poison;
     cl_state_e state;
     addr = msg.hdr.addr;
     requester = int'(msg.hdr.tag.cluster);
@@ -188,6 +196,7 @@ module bd_remote_cluster
     from_wb = entry.wb >= 0;
     state = entry.state;
     data = from_wb ? wbs[entry.wb].data : entry.data;
+    poison = from_wb ? wbs[entry.wb].poison : entry.poison;
     if (msg.hdr.dst_epoch != '0) fail(NAME, $sformatf("forward with epoch: %s", msg_text(msg)));
     case (msg.hdr.msg_type)
       MSG_INV: begin
@@ -210,12 +219,14 @@ module bd_remote_cluster
         end
         reply = make_msg(MSG_DATA, NODE, requester, addr, msg.hdr.tag);
         reply.data = data;
+        reply.poison = poison;
         if (msg.hdr.msg_type == MSG_FWDGETS) begin
           reply.hdr.grant = GRANT_S;
           fabric_send(reply);
           if (from_wb || state == CL_M) begin
             reply = make_msg(MSG_SHWB, NODE, HOME_NODE, addr, msg.hdr.tag);
             reply.data = data;
+            reply.poison = poison;
             fabric_send(reply);
           end else fabric_send(make_msg(MSG_SHACK, NODE, HOME_NODE, addr, msg.hdr.tag));
           if (!from_wb) change_state(addr, CL_S);
@@ -260,16 +271,20 @@ module bd_remote_cluster
     entry = line_of(addr);
     if (msg.hdr.msg_type == MSG_GRANTX) begin
       legal = entries[index].kind == MSG_UPG && entry.state == CL_S;
-      if (legal) shadow_check(addr, entry.data, NAME);
+      if (legal && entry.poison) poison_check(addr, entry.data, '1, NAME);
+      else if (legal) shadow_check(addr, entry.data, NAME);
       change_state(addr, CL_M);
     end else begin
       case (entries[index].kind)
         MSG_GETS: legal = msg.hdr.grant inside {GRANT_S, GRANT_E};
         default:  legal = msg.hdr.grant inside {GRANT_E, GRANT_M};
       endcase
-      if (msg.poison) fail(NAME, $sformatf("poisoned data: %s", msg_text(msg)));
-      shadow_check(addr, msg.data, NAME);
-      entry.data = msg.data;
+      if (msg.poison) begin
+        remote_poisoned_lines++;
+        poison_check(addr, msg.data, '1, NAME);
+      end else shadow_check(addr, msg.data, NAME);
+      entry.data   = msg.data;
+      entry.poison = msg.poison;
       put_line(addr, entry);
       change_state(addr, msg.hdr.grant == GRANT_S ? CL_S : msg.hdr.grant == GRANT_E ? CL_E : CL_M);
     end
@@ -286,6 +301,7 @@ module bd_remote_cluster
       if (line_of(addr).state == CL_E) change_state(addr, CL_M);
       entry = line_of(addr);
       entry.data = shadow_store(addr);
+      entry.poison = 0;
       put_line(addr, entry);
       note(NAME, $sformatf("%s store %0d", hex_addr(addr), store_count));
     end

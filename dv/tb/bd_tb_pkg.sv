@@ -25,6 +25,12 @@ package bd_tb_pkg;
   int remote_unblock_delay = 0;
   bit trace = 0;
 
+  // poisoned data is counted instead of failing the test
+  bit poison_ok = 0;
+  int l1_poisoned_beats = 0;
+  int remote_poisoned_lines = 0;
+  int dut_poisoned_lines = 0;
+
   longint unsigned cycle = 0;
 
   // pseudo-random numbers, one stream for the whole testbench
@@ -228,8 +234,33 @@ package bd_tb_pkg;
     return lat < 1 ? 1 : lat;
   endfunction
 
+  // extra flight time for chosen messages, count < 0 holds every match
+  typedef struct {
+    msg_type_e msg_type;
+    int src;
+    bit any_addr;
+    line_addr_t addr;
+    int extra;
+    int count;
+  } hold_rule_t;
+
+  hold_rule_t hold_rules[$];
+  int messages_held = 0;
+
+  function automatic int hold_time(tb_msg_t msg);
+    foreach (hold_rules[i])
+    if (hold_rules[i].count != 0 && hold_rules[i].msg_type == msg.hdr.msg_type &&
+          hold_rules[i].src == int'(msg.hdr.src) &&
+          (hold_rules[i].any_addr || hold_rules[i].addr == msg.hdr.addr)) begin
+      if (hold_rules[i].count > 0) hold_rules[i].count--;
+      messages_held++;
+      return hold_rules[i].extra;
+    end
+    return 0;
+  endfunction
+
   function automatic void bag_put(tb_msg_t msg);
-    msg.due = cycle + longint'(flight_time(msg));
+    msg.due = cycle + longint'(flight_time(msg)) + longint'(hold_time(msg));
     bag[msg.hdr.dst][msg.vnet].push_back(msg);
   endfunction
 
@@ -238,6 +269,7 @@ package bd_tb_pkg;
   // a raw message for the DUT, as built by a directed test
   // every message the DUT sent, for directed checks
   tb_msg_t dut_sent[$];
+  longint unsigned dut_sent_cycle[$];
   epoch_t dut_epoch = 0;
   bit dut_registered = 0;
 
@@ -258,6 +290,27 @@ package bd_tb_pkg;
   int home_dropped = 0;
   int home_nacks = 0;
   int home_stale_putm = 0;
+  int home_putm_from_requester = 0;
+  int home_faults_dropped = 0;
+  int home_faults_taken = 0;
+  int home_duplicate_resets = 0;
+
+  // home lines that a test follows, refreshed every cycle
+  line_addr_t watch_lines[$];
+  bit watch_poison[$];
+  int watch_owner[$];
+  bit watch_value_ok[$];
+  longint unsigned watch_value[$];
+
+  function automatic int watch(line_addr_t addr);
+    foreach (watch_lines[i]) if (watch_lines[i] == addr) return i;
+    watch_lines.push_back(addr);
+    watch_poison.push_back(0);
+    watch_owner.push_back(-1);
+    watch_value_ok.push_back(1);
+    watch_value.push_back(0);
+    return watch_lines.size() - 1;
+  endfunction
 
   // messages the DUT took, and what it was given
   tb_msg_t dut_received[$];
@@ -267,7 +320,11 @@ package bd_tb_pkg;
   bit dut_was_reset = 0;
   bit req_open = 0;
   bit cluster_acked = 0;
+  longint unsigned cluster_ack_cycle = 0;
+  int cluster_acks = 0;
   bit l1_early = 0;
+  bit l1_eager = 0;
+  logic [BEATS-1:0] l1_last_poison[NUM_CORES];
   int l1_wb[NUM_CORES];
 
   // bodies called from many places live in a class so the simulator builds them once
@@ -433,6 +490,14 @@ package bd_tb_pkg;
       bag[DUT_NODE][msg.vnet].push_back(msg);
     endfunction
 
+    // a copy of a message the DUT sent, delivered again to the home
+    static function void home_inject(tb_msg_t msg, int fault, int delay);
+      msg.crc   = msg_crc(msg);
+      msg.fault = fault;
+      msg.due   = cycle + longint'(delay);
+      bag[HOME_NODE][msg.vnet].push_back(msg);
+    endfunction
+
     static function bit fabric_take(int node, vnet_e vnet, output tb_msg_t msg);
       int due  [$];
       int pick;
@@ -499,7 +564,7 @@ package bd_tb_pkg;
           fail("dut out", $sformatf("epoch %0d, current %0d: %s", msg.hdr.tag.epoch, dut_epoch, text
                ));
       end
-      if (msg.poison) fail("dut out", $sformatf("poisoned line: %s", text));
+      if (msg.poison && !poison_ok) fail("dut out", $sformatf("poisoned line: %s", text));
       return 1;
     endfunction
 
@@ -515,6 +580,30 @@ package bd_tb_pkg;
 
   function automatic void shadow_check(line_addr_t addr, line_t line, string who);
     bd_tb_lib::shadow_check(addr, line, who);
+  endfunction
+
+  // a poisoned line is counted, and only its clean beats are checked
+  function automatic void poison_check(line_addr_t addr, line_t line, logic [BEATS-1:0] poison,
+                                       string who);
+    line_t expected;
+    if (!poison_ok) begin
+      fail(who, $sformatf("%s: poisoned data, beats %b", hex_addr(addr), poison));
+      return;
+    end
+    if (lost.exists(addr)) return;
+    expected = make_line(addr, latest_value(addr));
+    for (int b = 0; b < BEATS; b++)
+    if (!poison[b] && line[b*BEAT_W+:BEAT_W] != expected[b*BEAT_W+:BEAT_W])
+      fail(who, $sformatf(
+           "%s: clean beat %0d of a poisoned line is not the latest store %0d",
+           hex_addr(
+               addr
+           ),
+           b,
+           latest_value(
+               addr
+           )
+           ));
   endfunction
 
   function automatic void shadow_lose_all();
@@ -551,6 +640,10 @@ package bd_tb_pkg;
 
   function automatic void fabric_inject(tb_msg_t msg);
     bd_tb_lib::fabric_inject(msg);
+  endfunction
+
+  function automatic void home_inject(tb_msg_t msg, int fault, int delay);
+    bd_tb_lib::home_inject(msg, fault, delay);
   endfunction
 
   function automatic bit fabric_take(int node, vnet_e vnet, output tb_msg_t msg);

@@ -23,6 +23,7 @@ module bd_tb_tests
   localparam logic [APB_ADDR_W-1:0] REG_STATUS = 12'h00C;
   localparam logic [APB_ADDR_W-1:0] REG_BACKOFF_BASE = 12'h010;
   localparam logic [APB_ADDR_W-1:0] REG_ESC_THRESHOLD = 12'h014;
+  localparam logic [APB_ADDR_W-1:0] REG_ECC_INJECT = 12'h018;
   localparam logic [APB_ADDR_W-1:0] REG_IRQ_STATUS = 12'h020;
   localparam logic [APB_ADDR_W-1:0] REG_IRQ_ENABLE = 12'h024;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_CLEAR = 12'h028;
@@ -894,6 +895,719 @@ module bd_tb_tests
     run_random(30);
   endtask
 
+  // testbench hooks for directed tests
+  function automatic void hold_message(msg_type_e msg_type, int src, line_addr_t addr, bit any_addr,
+                                       int extra, int count);
+    hold_rule_t rule;
+    rule.msg_type = msg_type;
+    rule.src = src;
+    rule.any_addr = any_addr;
+    rule.addr = addr;
+    rule.extra = extra;
+    rule.count = count;
+    hold_rules.push_back(rule);
+  endfunction
+
+  function automatic int sent_index(msg_type_e msg_type, line_addr_t addr, int from);
+    for (int i = from; i < dut_sent.size(); i++)
+    if (dut_sent[i].hdr.msg_type == msg_type && dut_sent[i].hdr.addr == addr) return i;
+    return -1;
+  endfunction
+
+  function automatic int received_for(msg_type_e msg_type, line_addr_t addr);
+    int count;
+    count = 0;
+    foreach (dut_received[i])
+    if (dut_received[i].fault == 0 && dut_received[i].hdr.msg_type == msg_type &&
+          dut_received[i].hdr.addr == addr)
+      count++;
+    return count;
+  endfunction
+
+  task automatic wait_for_sent(msg_type_e msg_type, line_addr_t addr, int count, int limit);
+    int waited;
+    waited = 0;
+    while (count_sent(
+        msg_type, addr, 0
+    ) < count && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (count_sent(msg_type, addr, 0) < count)
+      fail(test_name, $sformatf(
+           "no %s for %s within %0d cycles", msg_type.name(), hex_addr(addr), limit));
+  endtask
+
+  // the watched lines are refreshed at the falling edge
+  task automatic expect_home_memory(line_addr_t addr, bit poison);
+    int w;
+    w = watch(addr);
+    repeat (2) @(negedge clk);
+    expect_that(watch_poison[w] == poison, $sformatf(
+                "home poison of %s is %0d, expected %0d", hex_addr(addr), watch_poison[w], poison));
+    if (!poison && !lost.exists(addr))
+      expect_that(watch_value_ok[w] && watch_value[w] == latest_value(addr), $sformatf(
+                  "home memory of %s holds %0d, latest store %0d",
+                  hex_addr(
+                      addr
+                  ),
+                  watch_value[w],
+                  latest_value(
+                      addr
+                  )
+                  ));
+  endtask
+
+  task automatic expect_only_classes(logic [NUM_ERR_CLASSES-1:0] allowed);
+    int counts[NUM_ERR_CLASSES];
+    read_counters(counts);
+    for (int c = 0; c < NUM_ERR_CLASSES; c++)
+      expect_that(allowed[c] || counts[c] == 0, $sformatf(
+                  "class %0d counted %0d, counters%s", c, counts[c], counts_text(counts)));
+  endtask
+
+  // ECC errors planted through ECC_INJECT, and poison carried to the home and back
+  task automatic expect_ecc_log(syndrome_e syndrome, line_addr_t planted[$], int count);
+    log_record_t records[$];
+    int overflow;
+    int seen[line_addr_t];
+    pop_log(records, overflow);
+    expect_that(overflow == 0, $sformatf("log overflow %0d", overflow));
+    expect_that(records.size() == count, $sformatf(
+                "%0d log records for %0d %s reports", records.size(), count, syndrome.name()));
+    foreach (records[i]) begin
+      bit known;
+      show_record(records[i]);
+      known = 0;
+      foreach (planted[k]) if (planted[k] == records[i].addr) known = 1;
+      expect_that(records[i].syndrome == syndrome && known, $sformatf(
+                  "log record %0d: %s for %s, expected %s for a planted line",
+                  i,
+                  records[i].syndrome.name(),
+                  hex_addr(
+                      records[i].addr
+                  ),
+                  syndrome.name()
+                  ));
+      if (known) seen[records[i].addr] = 1;
+    end
+    foreach (planted[k])
+      expect_that(seen.exists(planted[k]), $sformatf("no log record for %s", hex_addr(planted[k])));
+  endtask
+
+  task automatic test_ecc();
+    line_addr_t poisoned_lines[$];
+    int counts[NUM_ERR_CLASSES];
+    int uncorrected;
+    int poisoned;
+    logic [APB_DATA_W-1:0] data;
+    poison_ok = 1;
+    quiet_channels();
+    power_on();
+    reg_write(REG_IRQ_ENABLE, 32'h80);
+    expect_that(!irq, "irq asserted after power-on");
+
+    // single errors, planted by the fill of one line per bank
+    for (int flip = 1; flip <= 2; flip++) begin
+      line_addr_t planted[$];
+      for (int b = 0; b < NUM_BANKS; b++) planted.push_back(line_at(b, 40 + flip, 'hC00 + b));
+      reg_write(REG_ECC_INJECT, 32'h100 | flip);
+      reg_expect(REG_ECC_INJECT, flip, "ECC_INJECT after arming");
+      foreach (planted[b]) core_run(b, CMD_LOAD, planted[b]);
+      wait_quiet();
+
+      // read them back from the array through another core
+      foreach (planted[b]) core_run(b + 4, CMD_LOAD, planted[b]);
+      wait_quiet();
+      read_counters(counts);
+      $display("flip %0d: counters%s", flip, counts_text(counts));
+      expect_that(counts[ERRC_ECC_CORR] >= NUM_BANKS && counts[ERRC_ECC_CORR] <= 16, $sformatf(
+                  "%0d corrected errors for %0d planted lines", counts[ERRC_ECC_CORR], NUM_BANKS));
+      expect_that(counts[ERRC_ECC_UNCORR] == 0, "a single error was reported uncorrectable");
+      expect_that(l1_poisoned_beats == 0, "a corrected line reached a core poisoned");
+      expect_ecc_log(SYN_ECC_CORRECTED, planted, counts[ERRC_ECC_CORR]);
+      reg_expect(REG_IRQ_STATUS, 32'h40, "IRQ_STATUS after corrected errors");
+      expect_that(!irq, "irq asserted for a class that is not enabled");
+      reg_write(REG_IRQ_STATUS, 32'h0);
+      reg_expect(REG_IRQ_STATUS, 32'h40, "IRQ_STATUS after writing 0");
+      reg_write(REG_IRQ_STATUS, 32'h40);
+      reg_expect(REG_IRQ_STATUS, 32'h0, "IRQ_STATUS after writing 1");
+      reg_write(REG_CNT_CLEAR, 32'h40);
+      reg_expect(REG_CNT + APB_ADDR_W'(4 * ERRC_ECC_CORR), 32'h0, "CNT6 after CNT_CLEAR");
+    end
+
+    // double errors: dirty lines in the L2 with no L1 copy, whose write-backs are the next writes
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      poisoned_lines.push_back(line_at(b, 45, 'hC10 + b));
+      core_run(b, CMD_STORE, poisoned_lines[b]);
+      core_run(b, CMD_EVICT, poisoned_lines[b]);
+    end
+    wait_quiet();
+    reg_write(REG_ECC_INJECT, 32'h103);
+    foreach (poisoned_lines[b]) core_run(b, CMD_STORE, poisoned_lines[b]);
+    foreach (poisoned_lines[b]) core_run(b, CMD_EVICT, poisoned_lines[b]);
+    wait_quiet();
+    expect_that(!irq, "irq asserted before a double error was read");
+
+    // a core reads the first line: beat 0 poisoned, beat 1 intact
+    core_run(5, CMD_LOAD, poisoned_lines[0]);
+    wait_quiet();
+    expect_that(l1_last_poison[5][0], $sformatf(
+                "poison %b on the beats of a line with a double error in word 0", l1_last_poison[5]
+                ));
+    read_counters(counts);
+    uncorrected = counts[ERRC_ECC_UNCORR];
+    expect_that(uncorrected >= 1, "no uncorrectable error counted");
+    begin
+      line_addr_t first[$];
+      first.push_back(poisoned_lines[0]);
+      expect_ecc_log(SYN_ECC_UNCORRECTED, first, uncorrected);
+    end
+    reg_expect(REG_IRQ_STATUS, 32'h80, "IRQ_STATUS after an uncorrectable error");
+    expect_that(irq, "irq low with an enabled class pending");
+    reg_write(REG_IRQ_ENABLE, 32'h0);
+    cycles(2);
+    expect_that(!irq, "irq high with its class disabled");
+    reg_write(REG_IRQ_ENABLE, 32'h80);
+    cycles(2);
+    expect_that(irq, "irq low after the class was enabled again");
+    reg_write(REG_IRQ_STATUS, 32'h40);
+    cycles(2);
+    expect_that(irq, "irq cleared by writing another class");
+    reg_write(REG_IRQ_STATUS, 32'h80);
+    cycles(2);
+    expect_that(!irq, "irq high after IRQ_STATUS was cleared");
+
+    // the second line leaves as a victim: PutM carries the poison, and the home keeps it
+    for (int i = 0; i < 2 * NUM_WAYS; i++)
+      core_do(i % NUM_CORES, CMD_LOAD, line_at(1, 45, 'hD00 + i));
+    wait_quiet();
+    begin
+      int index;
+      index = sent_index(MSG_PUTM, poisoned_lines[1], 0);
+      expect_that(index >= 0, "the poisoned victim was not written back");
+      if (index >= 0) expect_that(dut_sent[index].poison, "PutM of a poisoned line without poison");
+    end
+    expect_home_memory(poisoned_lines[1], 1);
+    poisoned = remote_poisoned_lines;
+    remote_run(0, CMD_LOAD, poisoned_lines[1]);
+    expect_that(remote_poisoned_lines == poisoned + 1,
+                "cluster 1 read the written-back line clean");
+    core_run(6, CMD_LOAD, poisoned_lines[1]);
+    expect_that(l1_last_poison[6] == '1, $sformatf(
+                "poison %b on the beats of a line the home holds poisoned", l1_last_poison[6]));
+
+    // a full-line store by cluster 1 clears it at the home
+    remote_run(0, CMD_STORE, poisoned_lines[1]);
+    remote_run(0, CMD_EVICT, poisoned_lines[1]);
+    wait_quiet();
+    expect_home_memory(poisoned_lines[1], 0);
+    core_run(7, CMD_LOAD, poisoned_lines[1]);
+    expect_that(l1_last_poison[7] == '0, "poison after a full-line write of good data");
+
+    // the third line is forwarded: Data and ShWb carry the poison
+    poisoned = remote_poisoned_lines;
+    remote_run(1, CMD_LOAD, poisoned_lines[2]);
+    wait_quiet();
+    expect_that(remote_poisoned_lines == poisoned + 1, "forwarded data reached cluster 2 clean");
+    begin
+      int index;
+      index = sent_index(MSG_SHWB, poisoned_lines[2], 0);
+      expect_that(index >= 0, "no ShWb for the dirty forwarded line");
+      if (index >= 0) expect_that(dut_sent[index].poison, "ShWb of a poisoned line without poison");
+    end
+    expect_home_memory(poisoned_lines[2], 1);
+    remote_run(0, CMD_LOAD, poisoned_lines[2]);
+    expect_that(remote_poisoned_lines == poisoned + 2, "a later reader got the line clean");
+
+    // the fourth line goes to a writer by FwdGetX, whose store clears the poison
+    poisoned = remote_poisoned_lines;
+    remote_run(0, CMD_STORE, poisoned_lines[3]);
+    expect_that(remote_poisoned_lines == poisoned + 1, "FwdGetX data reached cluster 1 clean");
+    core_run(1, CMD_LOAD, poisoned_lines[3]);
+    expect_that(l1_last_poison[1] == '0, "poison after cluster 1 wrote the whole line");
+
+    // a core store over the first line clears the poison in the array
+    core_run(0, CMD_STORE, poisoned_lines[0]);
+    core_run(0, CMD_EVICT, poisoned_lines[0]);
+    wait_quiet();
+    read_counters(counts);
+    uncorrected = counts[ERRC_ECC_UNCORR];
+    core_run(2, CMD_LOAD, poisoned_lines[0]);
+    wait_quiet();
+    expect_that(l1_last_poison[2] == '0, "poison after a core wrote the whole line");
+    read_counters(counts);
+    expect_that(counts[ERRC_ECC_UNCORR] == uncorrected,
+                "an uncorrectable error after the line was rewritten");
+
+    read_counters(counts);
+    for (int c = ERRC_INTEGRITY; c <= ERRC_CORE; c++)
+      expect_that(counts[c] == 0, $sformatf("class %0d counted%s", c, counts_text(counts)));
+    $display(
+        "poisoned beats at the cores %0d, poisoned lines from the cluster %0d, at clusters %0d",
+        l1_poisoned_beats, dut_poisoned_lines, remote_poisoned_lines);
+    reg_read(REG_STATUS, data);
+    expect_that(data[1:0] == 2'b11, $sformatf("STATUS %h", data));
+  endtask
+
+  // a PutM from the new owner overtakes its Unblock, and a PutM from the old owner crosses a forward
+  task automatic test_review_a();
+    line_addr_t addr;
+    line_addr_t crossing;
+    int waited;
+    power_on();
+    addr = line_at(1, 20, 'hB00);
+    void'(watch(addr));
+    hold_message(MSG_UNBLOCK, DUT_NODE, addr, 0, 3000, 1);
+    core_run(0, CMD_STORE, addr);
+    core_run(0, CMD_EVICT, addr);
+    for (int i = 0; i < 2 * NUM_WAYS; i++)
+      core_do(i % NUM_CORES, CMD_LOAD, line_at(1, 20, 'hB01 + i));
+    wait_for_sent(MSG_PUTM, addr, 1, 2500);
+    waited = 0;
+    while (home_putm_from_requester == 0 && waited < 200) begin
+      @(posedge clk);
+      waited++;
+    end
+    expect_that(messages_held == 1 && count_sent(MSG_UNBLOCK, addr, 0) == 1,
+                "the Unblock was not sent and held");
+    expect_that(home_putm_from_requester == 1,
+                "the PutM did not reach the home before its Unblock");
+    wait_quiet();
+    expect_that(home_stale_putm == 0, $sformatf("%0d PutM taken as stale", home_stale_putm));
+    expect_home_memory(addr, 0);
+    expect_that(watch_owner[watch(addr)] == -1, "the line kept an owner after its PutM");
+    remote_run(1, CMD_LOAD, addr);
+    expect_that(received_for(MSG_FWDGETS, addr) == 0, "the home forwarded a line it holds");
+    core_run(3, CMD_LOAD, addr);
+
+    // the old owner's PutM is held while cluster 1 takes the line
+    crossing = line_at(2, 20, 'hB40);
+    core_run(2, CMD_STORE, crossing);
+    core_run(2, CMD_EVICT, crossing);
+    wait_quiet();
+    hold_message(MSG_PUTM, DUT_NODE, crossing, 0, 400, 1);
+    for (int i = 0; i < 2 * NUM_WAYS; i++)
+      core_do(i % NUM_CORES, CMD_LOAD, line_at(2, 20, 'hB41 + i));
+    wait_for_sent(MSG_PUTM, crossing, 1, 2500);
+    remote_do(0, CMD_STORE, crossing);
+    wait_quiet();
+    expect_that(count_sent(MSG_NACKSD, crossing, 0) == 0,
+                "NackSD for a line in the write-back buffer");
+    expect_that(received_for(MSG_FWDGETX, crossing) == 1, "no FwdGetX crossed the PutM");
+    remote_run(1, CMD_LOAD, crossing);
+    core_run(4, CMD_LOAD, crossing);
+    wait_quiet();
+  endtask
+
+  // replayed PutMs and an escalated GetX replayed to the home
+  task automatic test_review_b();
+    line_addr_t lines[$];
+    tb_msg_t replays[$];
+    line_addr_t addr;
+    int dropped;
+    power_on();
+    for (int i = 0; i < 20; i++) lines.push_back(line_at(3, 22, 'hB80 + i));
+    foreach (lines[i]) begin
+      core_do(i % NUM_CORES, CMD_STORE, lines[i]);
+      core_do(i % NUM_CORES, CMD_EVICT, lines[i]);
+    end
+    wait_quiet();
+    for (int i = 0; i < 2 * NUM_WAYS; i++)
+      core_do(i % NUM_CORES, CMD_LOAD, line_at(3, 22, 'hBC0 + i));
+    wait_quiet();
+    foreach (dut_sent[i])
+      foreach (lines[k])
+        if (dut_sent[i].hdr.msg_type == MSG_PUTM && dut_sent[i].hdr.addr == lines[k])
+          replays.push_back(dut_sent[i]);
+    expect_that(replays.size() == lines.size(), $sformatf(
+                "%0d PutM for %0d dirty victims", replays.size(), lines.size()));
+
+    // newer data from cluster 1, then the cluster fetches the lines again and drops them clean
+    foreach (lines[i]) begin
+      remote_do(0, CMD_STORE, lines[i]);
+      remote_do(0, CMD_EVICT, lines[i]);
+    end
+    wait_quiet();
+    foreach (lines[i]) core_do(i % NUM_CORES, CMD_LOAD, lines[i]);
+    wait_quiet();
+    for (int i = 0; i < 2 * NUM_WAYS; i++)
+      core_do(i % NUM_CORES, CMD_LOAD, line_at(3, 22, 'hC00 + i));
+    wait_quiet();
+    dropped = home_faults_dropped;
+    foreach (replays[i]) home_inject(replays[i], 3, i);
+    cycles(100);
+    expect_that(
+        home_faults_dropped - dropped == replays.size() && home_faults_taken == 0, $sformatf(
+        "home dropped %0d of %0d replayed PutM", home_faults_dropped - dropped, replays.size()));
+    foreach (lines[i]) expect_home_memory(lines[i], 0);
+    foreach (lines[i]) remote_do(1, CMD_LOAD, lines[i]);
+    wait_quiet();
+
+    // an escalated GetX, replayed while the line is busy again
+    reg_write(REG_ESC_THRESHOLD, 32'h1);
+    addr = line_at(0, 23, 'hC80);
+    remote_unblock_delay = 800;
+    remote_do(1, CMD_STORE, addr);
+    cycles(100);
+    remote_unblock_delay = 0;
+    core_do(0, CMD_STORE, addr);
+    wait_quiet();
+    // attempts wrap, so only the last half range of them is safe from acceptance as newer
+    replays.delete();
+    foreach (dut_sent[i])
+      if (dut_sent[i].hdr.msg_type == MSG_GETX && dut_sent[i].hdr.addr == addr)
+        replays.push_back(dut_sent[i]);
+    $display("GetX attempts for %s: %0d", hex_addr(addr), replays.size());
+    while (replays.size() > (1 << (ATTEMPT_W - 1))) void'(replays.pop_front());
+    replays = replays.find(item) with (item.hdr.tag.escalated);
+    expect_that(replays.size() >= 1, "the GetX never escalated");
+    remote_unblock_delay = 800;
+    remote_do(1, CMD_LOAD, addr);
+    cycles(100);
+    remote_unblock_delay = 0;
+    dropped = home_faults_dropped;
+    foreach (replays[i]) home_inject(replays[i], 3, 0);
+    cycles(20);
+    remote_do(0, CMD_STORE, addr);
+    wait_quiet();
+    expect_that(
+        home_faults_dropped - dropped == replays.size() && home_faults_taken == 0, $sformatf(
+        "home dropped %0d of %0d replayed GetX", home_faults_dropped - dropped, replays.size()));
+    core_run(2, CMD_LOAD, addr);
+    wait_quiet();
+    reg_write(REG_ESC_THRESHOLD, 32'h4);
+  endtask
+
+  // a ClusterReset held in the fabric, a duplicate of it, and a resend after a cache reset
+  task automatic test_review_c();
+    line_addr_t lines[$];
+    logic [APB_DATA_W-1:0] data;
+    int first;
+    int resets;
+    hold_message(MSG_CLRESET, DUT_NODE, '0, 1, 1500, 1);
+    for (int c = 0; c < NUM_CORES; c++) begin
+      lines.push_back(line_at(c % NUM_BANKS, 24, 'hD00 + c));
+      core_do(c, CMD_STORE, lines[c]);
+    end
+    l1_eager = 1;
+    fork
+      power_on();
+      begin
+        cycles(SWEEP_CYCLES + 400);
+        reg_read(REG_STATUS, data);
+        expect_that(data[1:0] == 2'b01 && !req_open, $sformatf(
+                    "STATUS %h while the ClusterReset is held", data));
+      end
+    join
+    l1_eager = 0;
+    expect_that(messages_held == 1, "the ClusterReset was not held");
+    expect_that(cycle - cluster_ack_cycle <= 4, $sformatf(
+                "REQ ports opened %0d cycles after the ClusterResetAck", cycle - cluster_ack_cycle
+                ));
+    wait_cores();
+    wait_quiet();
+
+    // a duplicate reaches the home while the cluster owns lines and forwards are under way
+    first = sent_index(MSG_CLRESET, '0, 0);
+    foreach (lines[i]) remote_do(i % NUM_REMOTE, CMD_LOAD, lines[i]);
+    home_inject(dut_sent[first], 2, 5);
+    for (int c = 0; c < NUM_CORES; c++) core_do(c, CMD_STORE, lines[(c+1)%NUM_CORES]);
+    wait_quiet();
+    expect_that(home_duplicate_resets == 1 && cluster_acks == 2, $sformatf(
+                "%0d duplicate resets at the home, %0d acks to the cluster",
+                home_duplicate_resets,
+                cluster_acks
+                ));
+    reg_read(REG_STATUS, data);
+    expect_that(data[1:0] == 2'b11 && data[5:4] == 2'd0, $sformatf(
+                "STATUS %h after a duplicate ClusterResetAck", data));
+    foreach (lines[i]) remote_do(i % NUM_REMOTE, CMD_LOAD, lines[i]);
+    wait_quiet();
+    expect_only_classes('0);
+
+    // cache reset with the ClusterReset held past the resend time
+    resets = count_sent(MSG_CLRESET, '0, 1);
+    hold_message(MSG_CLRESET, DUT_NODE, '0, 1, 6000, 1);
+    rst_n <= 1'b0;
+    dut_was_reset = 1;
+    cluster_acked = 0;
+    cycles(1);
+    shadow_lose_all();
+    cycles(10);
+    rst_n <= 1'b1;
+    wait_open();
+    expect_that(count_sent(MSG_CLRESET, '0, 1) == resets + 2, $sformatf(
+                "%0d ClusterReset sent, expected the held one and its resend",
+                count_sent(
+                    MSG_CLRESET, '0, 1
+                ) - resets
+                ));
+    begin
+      int sent[$];
+      foreach (dut_sent[i]) if (dut_sent[i].hdr.msg_type == MSG_CLRESET) sent.push_back(i);
+      if (sent.size() >= resets + 2) begin
+        longint unsigned gap;
+        gap = dut_sent_cycle[sent[resets+1]] - dut_sent_cycle[sent[resets]];
+        expect_that(gap >= 4096 && gap <= 4200, $sformatf(
+                    "ClusterReset resent after %0d cycles", gap));
+      end
+    end
+    foreach (lines[i]) core_do(i, CMD_STORE, lines[i]);
+    wait_quiet(12000);
+    for (int i = 0; i < 100 && cluster_acks < 4; i++) @(posedge clk);
+    expect_that(cluster_acks == 4, $sformatf(
+                "%0d ClusterResetAck delivered, expected 4", cluster_acks));
+    reg_read(REG_STATUS, data);
+    expect_that(data[1:0] == 2'b11 && data[5:4] == 2'd1, $sformatf(
+                "STATUS %h after the resend", data));
+    foreach (lines[i]) remote_do(i % NUM_REMOTE, CMD_LOAD, lines[i]);
+    wait_quiet();
+  endtask
+
+  // cache reset while the L1s hold lines in M
+  task automatic test_review_d();
+    line_addr_t lines[$];
+    epoch_t old_epoch;
+    logic [APB_DATA_W-1:0] data;
+    int mark;
+    build_pool(32, 0);
+    power_on();
+    foreach (pool[i]) core_do(i % NUM_CORES, CMD_STORE, pool[i]);
+    wait_quiet();
+    for (int i = 0; i < 8; i++) core_do(i % NUM_CORES, CMD_EVICT, pool[i]);
+    for (int i = 8; i < 12; i++) remote_do(i % NUM_REMOTE, CMD_STORE, pool[i]);
+    wait_quiet();
+    for (int c = 0; c < NUM_CORES; c++) core_do(c, CMD_LOAD, line_at(c % NUM_BANKS, 60, 'hE00 + c));
+    cycles(12);
+
+    old_epoch = dut_epoch;
+    rst_n <= 1'b0;
+    dut_was_reset = 1;
+    cluster_acked = 0;
+    cycles(1);
+    shadow_lose_all();
+    cycles(2);
+    for (int c = 0; c < NUM_CORES; c++)
+      expect_that(agent_state[c].size() == 0 && l1_busy[c] == 0 && l1_wb[c] == 0, $sformatf(
+                  "l1_%0d kept %0d lines over the cache reset", c, agent_state[c].size()));
+    mark = dut_sent.size();
+    cycles(20);
+    rst_n <= 1'b1;
+    wait_open();
+    expect_that(dut_epoch == epoch_t'(old_epoch + 1), $sformatf(
+                "epoch %0d after %0d", dut_epoch, old_epoch));
+    expect_that(dut_sent.size() > mark && dut_sent[mark].hdr.msg_type == MSG_CLRESET,
+                "the first message after the reset is not ClusterReset");
+    reg_read(REG_STATUS, data);
+    expect_that(data[1:0] == 2'b11 && data[5:4] == 2'(old_epoch + 1), $sformatf(
+                "STATUS %h after the cache reset", data));
+
+    // traffic over the lines the L1s held
+    foreach (pool[i]) core_do((i + 3) % NUM_CORES, i % 3 == 0 ? CMD_STORE : CMD_LOAD, pool[i]);
+    wait_quiet();
+    foreach (pool[i]) remote_do(i % NUM_REMOTE, i % 2 ? CMD_STORE : CMD_LOAD, pool[i]);
+    wait_quiet();
+    foreach (pool[i]) core_do((i + 5) % NUM_CORES, CMD_STORE, pool[i]);
+    wait_quiet();
+    ops = 200;
+    remote_ops = 80;
+    run_random(30);
+    read_back_pool();
+    expect_only_classes(8'h04);
+  endtask
+
+  // register reset alone in mid-traffic, with an access in the first cycle after it
+  task automatic test_review_e();
+    logic [APB_DATA_W-1:0] data;
+    epoch_t epoch;
+    int resets;
+    fabric_lat = 40;
+    build_pool(pool_size, pool_conflict);
+    power_on();
+    reg_read(REG_STATUS, data);
+    epoch = epoch_t'(data[5:4]);
+    expect_that(epoch == dut_epoch, $sformatf(
+                "STATUS epoch %0d, ClusterReset epoch %0d", epoch, dut_epoch));
+    resets = count_sent(MSG_CLRESET, '0, 1);
+    for (int c = 0; c < NUM_CORES; c++) l1_ops_left[c] = ops;
+    for (int r = 0; r < NUM_REMOTE; r++) rc_ops_left[r] = remote_ops;
+    l1_mode = MODE_RANDOM;
+    rc_mode = MODE_RANDOM;
+    for (int round = 0; round < 4; round++) begin
+      bit write;
+      cycles(150 + rnd(300));
+      expect_only_classes('0);
+      apb_rst_n <= 1'b0;
+      cycles(2 + rnd(12));
+
+      // the setup phase is the first cycle with apb_rst_n high
+      write = round % 2 == 0;
+      apb_rst_n <= 1'b1;
+      apb_psel <= 1'b1;
+      apb_penable <= 1'b0;
+      apb_pwrite <= write;
+      apb_paddr <= write ? REG_BACKOFF_BASE : REG_ID;
+      apb_pwdata <= 32'h20 + round;
+      @(posedge clk);
+      apb_penable <= 1'b1;
+      @(posedge clk);
+      expect_that(apb_pready && !apb_pslverr, $sformatf(
+                  "access in the first cycle after the register reset: PREADY %b PSLVERR %b",
+                  apb_pready,
+                  apb_pslverr
+                  ));
+      if (!write) expect_that(apb_prdata == ID_VALUE, $sformatf("ID read as %h", apb_prdata));
+      apb_psel <= 1'b0;
+      apb_penable <= 1'b0;
+      @(posedge clk);
+      reg_expect(REG_BACKOFF_BASE, write ? 32'h20 + round : 32'h10, "BACKOFF_BASE");
+      reg_read(REG_STATUS, data);
+      expect_that(data[1:0] == 2'b11 && epoch_t'(data[5:4]) == epoch, $sformatf(
+                  "STATUS %h after the register reset, epoch was %0d", data, epoch));
+    end
+    l1_mode = MODE_DIRECTED;
+    rc_mode = MODE_DIRECTED;
+    wait_quiet();
+    expect_that(count_sent(MSG_CLRESET, '0, 1) == resets && dut_epoch == epoch,
+                "a register reset started a cluster reset");
+    expect_that(responses_delivered > 0, "no traffic");
+    read_back_pool();
+  endtask
+
+  // scenarios kept from the protocol model, dv/tests/cases/model_*.txt
+  task automatic test_case_putm_before_forward();
+    line_addr_t addr;
+    power_on();
+    addr = line_at(1, 50, 'hE40);
+    core_run(0, CMD_STORE, addr);
+    core_run(0, CMD_EVICT, addr);
+    wait_quiet();
+    hold_message(MSG_PUTM, DUT_NODE, addr, 0, 150, 1);
+    hold_message(MSG_FWDGETX, HOME_NODE, addr, 0, 400, 1);
+    for (int i = 0; i < 2 * NUM_WAYS; i++)
+      core_do(i % NUM_CORES, CMD_LOAD, line_at(1, 50, 'hE41 + i));
+    wait_for_sent(MSG_PUTM, addr, 1, 2500);
+    remote_do(0, CMD_STORE, addr);
+    wait_quiet();
+    expect_that(messages_held == 2, $sformatf("%0d of the PutM and FwdGetX held", messages_held));
+    expect_that(
+        count_sent(MSG_NACKSD, addr, 0) == 1, $sformatf(
+        "%0d NackSD for a forward that found the line written back", count_sent(MSG_NACKSD, addr, 0)
+        ));
+    expect_that(home_stale_putm == 0, "the owner's PutM was taken as stale");
+    remote_run(1, CMD_LOAD, addr);
+    core_run(2, CMD_LOAD, addr);
+  endtask
+
+  task automatic test_case_replayed_forward();
+    line_addr_t addr;
+    tb_msg_t copy;
+    int found;
+    int counts[NUM_ERR_CLASSES];
+    int answers;
+    power_on();
+    addr = line_at(2, 51, 'hE80);
+    core_run(0, CMD_LOAD, addr);
+    remote_run(0, CMD_LOAD, addr);
+    found = -1;
+    foreach (dut_received[i])
+      if (dut_received[i].fault == 0 && dut_received[i].hdr.msg_type == MSG_FWDGETS &&
+          dut_received[i].hdr.addr == addr)
+        found = i;
+    expect_that(found >= 0, "no FwdGetS reached the cluster");
+    remote_run(0, CMD_STORE, addr);
+    wait_quiet();
+    expect_that(received_for(MSG_INV, addr) == 1, "no Inv followed the FwdGetS");
+    if (found >= 0) begin
+      answers = count_sent(MSG_SHACK, addr, 0) + count_sent(MSG_SHWB, addr, 0) +
+          count_sent(MSG_NACKSD, addr, 0) + count_sent(MSG_DATA, addr, 0);
+      copy = dut_received[found];
+      copy.fault = 3;
+      fabric_inject(copy);
+      cycles(100);
+      expect_that(count_sent(MSG_SHACK, addr, 0) + count_sent(MSG_SHWB, addr, 0) + count_sent(
+                  MSG_NACKSD, addr, 0) + count_sent(MSG_DATA, addr, 0) == answers,
+                  "the copy of an old FwdGetS was answered");
+    end
+    read_counters(counts);
+    expect_that(counts[ERRC_REPLAY] == 1, $sformatf(
+                "counters%s, expected one replay", counts_text(counts)));
+    expect_only_classes(8'h08);
+    core_run(1, CMD_LOAD, addr);
+    remote_run(1, CMD_LOAD, addr);
+  endtask
+
+  // the fill's directory write must reach a request that follows it closely
+  task automatic test_case_dir_bypass();
+    quiet_channels();
+    fabric_jitter = 0;
+    power_on();
+    for (int delay = 0; delay < 16; delay++) begin
+      line_addr_t addr;
+      int waited;
+      addr = line_at(delay % NUM_BANKS, 52, 'hEC0 + delay);
+      core_do(1, CMD_LOAD, addr);
+      waited = 0;
+      while (received_for(
+          MSG_DATA, addr
+      ) == 0 && waited < 1000) begin
+        @(posedge clk);
+        waited++;
+      end
+      cycles(delay);
+      core_do(0, CMD_LOAD, addr);
+      wait_quiet();
+      expect_that(last_op(1) == RSP_DATAE, $sformatf(
+                  "delay %0d: first reader got %s", delay, last_op(1).name()));
+      expect_that(last_op(0) == RSP_DATAS, $sformatf(
+                  "delay %0d: second reader got %s", delay, last_op(0).name()));
+      core_run(1, CMD_STORE, addr);
+      core_run(0, CMD_LOAD, addr);
+    end
+  endtask
+
+  // a forward meets a silent drop and a read that snoops the dropping core
+  task automatic test_case_snoop_result_in_p2();
+    quiet_channels();
+    fabric_jitter = 0;
+    power_on();
+    for (int delay = 0; delay < 24; delay++) begin
+      line_addr_t addr;
+      addr = line_at(delay % NUM_BANKS, 53, 'hF00 + delay);
+      core_do(1, CMD_LOAD, addr);
+      core_do(1, CMD_EVICT, addr);
+      cycles(2 * fabric_lat + 3);
+      core_do(0, CMD_LOAD, addr);
+      cycles(delay);
+      remote_do(delay % NUM_REMOTE, CMD_LOAD, addr);
+      wait_quiet();
+      core_run(2, CMD_STORE, addr);
+      remote_run((delay + 1) % NUM_REMOTE, CMD_LOAD, addr);
+    end
+  endtask
+
+  // a snoop answer must wait for the same core's earlier write-back
+  task automatic test_case_srsp_order();
+    quiet_channels();
+    fabric_jitter = 0;
+    power_on();
+    for (int delay = 0; delay < 24; delay++) begin
+      line_addr_t addr;
+      addr = line_at(delay % NUM_BANKS, 54, 'hF40 + delay);
+      core_do(1, CMD_LOAD, addr);
+      core_do(1, CMD_STORE, addr);
+      core_do(1, CMD_EVICT, addr);
+      cycles(2);
+      core_do(0, CMD_STORE, addr);
+      cycles(delay);
+      remote_do(delay % NUM_REMOTE, CMD_LOAD, addr);
+      wait_quiet();
+      remote_run((delay + 1) % NUM_REMOTE, CMD_LOAD, addr);
+      core_run(3, CMD_LOAD, addr);
+    end
+  endtask
+
   initial begin
     string name;
     int value;
@@ -929,11 +1643,23 @@ module bd_tb_tests
       "faults": test_faults();
       "reset_cache": test_reset_cache();
       "reset_apb": test_reset_apb();
+      "ecc": test_ecc();
+      "review_a": test_review_a();
+      "review_b": test_review_b();
+      "review_c": test_review_c();
+      "review_d": test_review_d();
+      "review_e": test_review_e();
+      "case_putm_before_forward": test_case_putm_before_forward();
+      "case_replayed_forward": test_case_replayed_forward();
+      "case_dir_bypass": test_case_dir_bypass();
+      "case_snoop_result_in_p2": test_case_snoop_result_in_p2();
+      "case_srsp_order": test_case_srsp_order();
       default: fail("tb", $sformatf("no test named '%s'", test_name));
     endcase
 
     wait_quiet();
-    if (!(test_name inside {"faults", "grant_none", "reset_cache"})) expect_no_errors_logged();
+    if (!(test_name inside {"faults", "grant_none", "reset_cache", "ecc", "review_d", "case_replayed_forward"}))
+      expect_no_errors_logged();
     $display("home: %0d Nacks, %0d stale PutM, %0d messages dropped", home_nacks, home_stale_putm,
              home_dropped);
     $display("loads checked %0d, stores %0d, responses %0d, write-backs %0d, max latency %0d",

@@ -138,6 +138,8 @@ module tb;
   // checks at the falling edge, when every model has updated
   always @(negedge clk) begin
     check_swmr();
+    if (rst_n && |core_req_ready && !cluster_acked)
+      fail("dut", $sformatf("core REQ ready %b before the ClusterResetAck", core_req_ready));
     cycle++;
     if (cycle > cycle_budget) begin
       fail("tb", $sformatf("test ran past its budget of %0d cycles", cycle_budget));

@@ -1,0 +1,2 @@
+-f dv/tb/files.f
++test=case_putm_before_forward

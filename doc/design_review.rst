@@ -1,0 +1,247 @@
+Design review
+=============
+
+Each row is a failing case found by reviewing the plan against the
+requirements, with its fix and the test or run that covers it. A serious
+finding whose test does not pass yet is marked open.
+
+First review of the plan
+------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-01
+     - A core's SnpAck overtakes its own earlier WbData, the snooping tracker
+       completes on stale array data, and the WbData is then dropped as from a
+       non-owner.
+     - serious
+     - Each core's SRSP messages take effect in arrival order. A snoop
+       response or GrantAck waits for the core's earlier WbData to be written.
+     - ``io_core_ingress``, ``top_case_srsp_order``
+   * - DR-02
+     - Unblock is sent before the fill is installed, a FwdGetX finds no tag
+       and answers NackSD, and two clusters end up writing the line.
+     - serious
+     - Unblock after the fill pass has written tag and state. Granted data
+       not yet installed is a local phase.
+     - ``rac`` (Unblock after ``EVT_FILL_DONE``), ``top_random_mixed``
+   * - DR-03
+     - A duplicated SnpAck, or one from a core never snooped, completes an
+       invalidation while a sharer still holds the line.
+     - serious
+     - Pending-snoop vector. A response counts only from a pending core with
+       a matching address, and clears its bit.
+     - ``tracker``
+   * - DR-04
+     - A cache reset alone leaves the home waiting for an Unblock forever,
+       restarts sequence numbers and generations, and lets old responses
+       match new requests.
+     - serious
+     - Epoch in requester tags and forwards, advanced at every cache reset.
+       ClusterReset and ClusterResetAck end the cluster's transactions at the
+       home.
+     - ``regs``, ``top_reset_cache``, ``top_review_d``
+   * - DR-05
+     - Eight clusters write one line and an escalated requester is Nacked
+       without bound. Uncapped backoff reaches 4,096 cycles.
+     - serious
+     - The home reserves a busy line for the oldest escalated requester.
+       Backoff doubles up to 256 cycles and stays at the base once
+       escalated. A forward waits behind local waiters that finish inside the
+       cluster.
+     - ``rac`` (backoff window and escalation), ``top_nack8``
+   * - DR-06
+     - A double error found while evicting or forwarding reaches memory or
+       another cluster as clean data under a valid CRC.
+     - serious
+     - Poison bit in DAT messages under the CRC, per beat on the core
+       channels, in both buffers and in the home model.
+     - ``data_array``, ``top_ecc`` (poison in PutM, ShWb and Data)
+   * - DR-07
+     - A read that skips the GrantAck wait is overtaken by a later SnpInv,
+       and the core installs S after acknowledging the invalidation.
+     - serious
+     - Every grant holds the line until its GrantAck. Merged readers release
+       it at the last GrantAck.
+     - ``tracker``, ``top_random_read``
+   * - DR-08
+     - The requester's Unblock reaches the home before the owner's ShWb, and
+       the next GetX is served from stale memory.
+     - serious
+     - The home stays busy until it has both the Unblock and the owner's
+       answer.
+     - home model rule 2, ``top_random_mixed``
+   * - DR-09
+     - A FwdGetX for a victim under eviction acts at once and sends stale
+       data, and the dirty data then leaves in a PutM that the home discards.
+     - serious
+     - The phase is kept per locked line. A victim under eviction is local,
+       so the forward waits.
+     - ``tracker`` (victim lock is local), ``top_fwd_wb_race``
+   * - DR-10
+     - Routing misses and fills through a full pipeline pass costs 14 cycles,
+       so remote reads reach 0.48 line per cycle.
+     - serious
+     - Requests issued from P2, fill data straight from the RAC buffer to the
+       response buffer with the CRC check in parallel. 8 cycles in all.
+     - ``top_remote_bw``: 0.463 line per cycle, open (``known_issues.rst``)
+   * - DR-11
+     - With stores, write-backs take bank passes and response beats, and two
+       response lines per core cap read hits at 2.64 per cycle.
+     - serious
+     - Write-backs count as accesses. Four response lines per core. Both
+       figures are reported.
+     - ``top_hit_throughput``: 3.99 and 3.76 accesses per cycle
+   * - DR-12
+     - Each FwdGetS moves two lines on one DAT port, and a 64-number window
+       caps forwards per round trip.
+     - minor
+     - ShWb carries data only for a dirty line, ShAck otherwise. Window of
+       128.
+     - ``fwd``
+   * - DR-13
+     - The write-back buffer is over 4,096 bits and carries about 0.13 dirty
+       evictions per cycle.
+     - minor
+     - On a macro through the RAM wrapper. The eviction rate is a limit of
+       the specification.
+     - ``wbb``
+   * - DR-14
+     - A double error found in P3 needs the directory write port that P2
+       uses in the same cycle.
+     - minor
+     - The poison update takes a pass of its own.
+     - ``bank``
+   * - DR-15
+     - In the reduced build a 30-bit tag drops PA[15:14], so four lines
+       alias.
+     - serious
+     - The tag is every address bit above the set index.
+     - ``top_reduced_smoke``
+   * - DR-16
+     - A core that stalls its SNP channel fills the forward handler and
+       backpressures FWD for every line.
+     - minor
+     - The specification bounds a core's snoop response time at 1,024
+       cycles. Kept at 16 entries.
+     - specification rule, no test
+
+Second review of the plan
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-17
+     - A PutM from the new owner overtakes its Unblock and is discarded as
+       stale, or a crossing PutM from the old owner is discarded while the
+       forward then finds the buffer empty.
+     - serious
+     - The owner changes when the transaction ends. While busy the home also
+       accepts a PutM from the transaction's requester, and the line ends with
+       no owner. A forward that hits the write-back buffer is served from it.
+     - ``top_review_a``
+   * - DR-18
+     - A replayed PutM overwrites newer memory, and a replayed escalated
+       GetX reserves a line for a request that never retries.
+     - serious
+     - The home accepts requests and PutMs only with a tag newer than the
+       last from that cluster and entry, and answers only for the open
+       transaction.
+     - ``top_review_b``, ``top_faults``
+   * - DR-19
+     - New requests overtake a delayed ClusterReset, and the home then removes
+       a valid owner.
+     - serious
+     - ClusterResetAck with the epoch. Core REQ ports stay closed until it
+       arrives. A repeated ClusterReset is acknowledged and ignored.
+     - ``regs``, ``top_review_c``
+   * - DR-20
+     - The L1s keep lines across a cache reset, so a core writes a line that
+       another cluster now owns and waits forever for a WbAck.
+     - serious
+     - The L1s are reset and emptied with every ``rst_n`` assertion, by
+       specification, and the testbench does so.
+     - ``top_review_d``
+   * - DR-21
+     - A register reset clears the epoch, and every reply in flight is then
+       dropped as stale.
+     - serious
+     - The epoch counter has its own power-on reset ``por_n``. Neither
+       ``rst_n`` nor ``apb_rst_n`` clears it.
+     - ``regs``, ``top_review_e``
+
+Found while integrating
+-----------------------
+
+These faults were found by the top-level tests and the unit testbenches after
+the units first ran together. Each changed a contract between units, so each
+went through the same review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-22
+     - The RAC answers a reader from its buffer while the fill pass is still
+       in the bank. The reader's GrantAck reaches the tracker before
+       ``EVT_FILL_DONE``, is dropped as unexpected, and the line stays locked
+       for ever.
+     - serious
+     - A GrantAck for a missing or merged entry is held in the core's SRSP
+       queue until the entry is granted.
+     - ``top_random_read``
+   * - DR-23
+     - After such an early GrantAck the core reuses the ID, and ingress
+       refuses the request as an ID in use.
+     - serious
+     - An entry whose RAC entry is filling counts as awaiting its GrantAck,
+       so the new request is held.
+     - ``top_random_read``
+   * - DR-24
+     - A miss picks as its victim a line that another entry is snooping or
+       has granted. The back-invalidation races the grant and a core keeps a
+       line the L2 no longer holds.
+     - serious
+     - The P1 lookup returns the ways the tracker and forward handler hold,
+       and victim choice skips them.
+     - ``top_random_read``, ``top_random_mixed``
+   * - DR-25
+     - An RdX to a line the cluster holds in S is sent as Upg. The home
+       answers GrantX, and the core, which has no copy, gets no data.
+     - serious
+     - RdX (and Upg from a core that no longer holds S) goes out as GetX into
+       the same way. Only an Upg from a sharer goes out as Upg.
+     - ``bank``, ``top_random_mixed``
+   * - DR-26
+     - A forward waits on a line in a local phase, the owner then sends its
+       request to the home, and the home holds that request until the forward
+       is answered.
+     - serious
+     - A waiting forward is woken when its line goes remote or when only
+       remote-phase locks remain.
+     - ``tracker``
+   * - DR-27
+     - In the first cycle of a cache reset the registered ready and valid
+       signals still allowed transfers.
+     - minor
+     - Ready and valid of every port are gated with ``rst_n``.
+     - ``top_reset_cache``, ``top_review_d``

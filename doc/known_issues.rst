@@ -1,0 +1,83 @@
+Known issues
+============
+
+Each entry is a missed target, a failing test kept in the suite, a check that
+is not run, or a weakness found by a test, a probe or by reading the design.
+A test marked ``known`` in ``dv/tests/tests.txt`` runs in every ``make test``
+but does not fail it.
+
+Targets and tests
+-----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Reason
+   * - Remote reads reach 0.463 line per cycle against 0.5 (``top_remote_bw``,
+       marked ``known``).
+     - Two attempts were made. The block adds about 12 cycles to the
+       120-cycle round trip against a budget of 8: request to the fabric REQ
+       port takes about 7 cycles, and DAT to the first beat about 5, because
+       a GetS fill still reads the RAC line buffer so that readers merged in
+       the cycle the data arrives are served. The testbench itself spends
+       about 124 of the 128 cycles an ID may take, so the budget leaves
+       almost no room.
+   * - Layout closes for ``bd_wbb`` only (``make pnr``).
+     - ``bd_bank`` routes with 429 DRC violations at 25% utilization, all
+       where its 5,037 port bits crowd between the macros, and has no sign-off
+       timing. No other unit and neither whole build has been laid out. The
+       full design (829,473 cells) is far past the size the flow takes whole.
+   * - Equivalence is proved for ``bd_wbb`` only (``make equiv``,
+       ``make equiv-routed``).
+     - No other unit has been run.
+   * - The CRC networks meet timing only because synthesis rebuilds parity
+       trees.
+     - ``crc_hdr`` and ``crc_dat`` are written bit-serially. Written plainly
+       they miss by 7.5 ns. Rewriting them as one XOR per check bit over a
+       constant mask table is the RTL fix, and has not been done.
+   * - The tracker synthesized alone misses 384 MHz by 282 ps.
+     - The lock lookup reads the owner's state through a 64-way multiplexer.
+       In the whole design the same path has a full cycle and meets.
+
+Design weaknesses
+-----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Reason
+   * - A second uncorrectable read while a poison update is pending loses the
+       second update.
+     - The data still leaves poisoned and the error is logged, but that
+       line's directory poison bit is not set.
+   * - The RAC keeps at most four pending error reports and drops further
+       ones.
+     - A burst of more than four bad responses in consecutive cycles can go
+       uncounted. ``top_faults`` logs 100% of its faults at 2%.
+   * - The home's replay check (rule 8 of ``interface.rst``) compares 4-bit
+       attempt numbers within half their range.
+     - A replayed request more than eight attempts old can be taken as new.
+       ``top_review_b`` replays only the last eight attempts.
+
+Verification gaps
+-----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Reason
+   * - The bank unit test does not model locked ways.
+     - Victim choice that skips ways held by another transaction is covered
+       only by the top-level tests (``top_random_read`` and others).
+   * - The data-array unit test runs on the full build only.
+     - Its planted bit flips assume the full build's macro tiling.
+   * - The top-level testbench takes about 11 minutes to build under
+       Verilator.
+     - Coverage therefore builds it once and runs every test from the same
+       binary.

@@ -454,3 +454,9 @@ and answers a WbAck (``top_hit_throughput`` reports read hits and hits with
 Remote reads are limited by the 64 transaction IDs of the cluster: at 0.5 line
 a cycle each ID must turn around in 128 cycles, which leaves 8 cycles of the
 block around a 120-cycle fabric round trip (``top_remote_bw``).
+
+The write-back buffer frees an entry only at its WbAck, about one fabric round
+trip after the PutM, so its 16 entries carry about 0.13 dirty evictions a
+cycle. Fills at 0.5 line a cycle therefore stall on evictions once more than
+about a quarter of the victims are dirty. This is a limit of the
+specification, not of the implementation.

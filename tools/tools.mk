@@ -1,6 +1,8 @@
 # simulator: {files} {cfiles} {seed} {top} {plusargs} {defines} are filled in by dv/run_tests.py
 SIM_CMD ?= poppy sim --top {top} --seed {seed} -f {files} {defines} {cfiles} +seed={seed} {plusargs}
 SIM_NAME := poppy
+# every register and memory of the design starts from a random value
+SIM_RANDOM_INIT := --two-state=random:{seed} --two-state-module bd_l2
 # a line the simulator prints when the design does not compile
 SIM_BUILD_ERROR := ^[^ :]+:[0-9]+(:[0-9]+)?: error:
 

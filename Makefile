@@ -27,7 +27,7 @@ lint-reduced:
 	$(SLANG) -q -f $(RTL_REDUCED) -f dv/models/models.f --top bd_l2
 
 test:
-	SIM_CMD='$(SIM_CMD)' $(PYTHON) dv/run_tests.py --jobs $(JOBS) --logs $(BUILD)/test
+	SIM_CMD='$(SIM_CMD)' SIM_RANDOM_INIT='$(SIM_RANDOM_INIT)' $(PYTHON) dv/run_tests.py --jobs $(JOBS) --logs $(BUILD)/test
 
 elab: elab-full elab-reduced
 

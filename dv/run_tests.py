@@ -21,13 +21,15 @@ def read_list(path):
                 continue
             words = line.split()
             test = {"name": words[0], "seeds": [1], "known": False, "defines": [],
-                    "plusargs": [], "timeout": 600, "cfiles": []}
+                    "plusargs": [], "timeout": 600, "cfiles": [], "randinit": False}
             for word in words[1:]:
                 key, _, value = word.partition("=")
                 if key == "seeds":
                     test["seeds"] = [int(seed) for seed in value.split(",")]
                 elif key == "known":
                     test["known"] = True
+                elif key == "randinit":
+                    test["randinit"] = True
                 elif key == "define":
                     test["defines"].append(value)
                 elif key == "plusarg":
@@ -48,6 +50,11 @@ def run_one(template, test, seed, log_dir):
     if not os.path.exists(os.path.join(ROOT, files)):
         return test, seed, False, f"missing {files}", 0.0
     cfiles = sorted(glob.glob(os.path.join(folder, "*.c"), root_dir=ROOT)) + test["cfiles"]
+    if test["randinit"]:
+        extra = os.environ.get("SIM_RANDOM_INIT")
+        if not extra:
+            return test, seed, False, "SIM_RANDOM_INIT is not set (see tools/tools.mk)", 0.0
+        template = template + " " + extra
     command = template.format(
         top="tb", seed=seed, files=files, cfiles=" ".join(cfiles),
         defines=" ".join("+define+" + d for d in test["defines"]),

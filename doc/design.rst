@@ -143,7 +143,9 @@ reservation turns out to be unused returns it.
      - line to the core's response buffer, the write-back buffer or the
        forward handler
 
-A pass in P1 whose set matches a pass in P2, P3 or P4 is held in P1 and the
+Snoop responses change the directory only through the completion pass in P2,
+never on arrival, so a pass in flight never reads an entry that a response has
+changed under it. A pass in P1 whose set matches a pass in P2, P3 or P4 is held in P1 and the
 pipeline behind it stalls until the set is clear, because the lock and
 write-back buffer state it sees may not yet include the effect of the older
 pass. The directory register file is written in P2 and read in P0, so passes

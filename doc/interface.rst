@@ -457,10 +457,12 @@ rules, which the cluster depends on.
    first escalated requester it Nacked while the line was busy, and Nacks
    every other request for the line until that requester's retry arrives.
 4. Every PutM is accepted at once, busy or not, and answered with WbAck. A
-   PutM from the current owner writes memory and leaves the line with no
-   owner. While a transaction is open, a PutM from its requester also writes
-   memory, and the line has no owner when the transaction ends. Any other PutM
-   is stale, does not write memory and is answered with WbAck.
+   PutM from the owner of record writes memory and leaves the line with no
+   owner, unless a transaction is open whose requester has already sent a
+   PutM for the line, because the requester's data is then newer. While a
+   transaction is open, a PutM from its requester writes memory, and the line
+   has no owner when the transaction ends. Any other PutM is stale, does not
+   write memory and is answered with WbAck.
 5. NackSD means the owner dropped the line clean. The home clears the owner
    and serves the requester from memory.
 6. An Upg from a cluster that is not a sharer is served as a GetX.
@@ -471,12 +473,19 @@ rules, which the cluster depends on.
    range), and a PutM only if it is newer than the last PutM from that
    cluster and buffer entry. An Unblock or forward answer counts only if it
    matches the open transaction. Any other message is dropped and logged.
-9. On ClusterReset the home ends every transaction with that cluster, removes
-   it as sharer and owner, treats the data it owned as lost, restarts the
-   cluster's forward sequence at 0, and answers ClusterResetAck with the
-   epoch of the ClusterReset. A forward to that cluster that is still
-   unanswered counts as answered with NackSD. A ClusterReset with an epoch the
-   home has already processed is acknowledged and otherwise ignored.
+9. On ClusterReset the home ends every transaction with that cluster,
+   removes it as sharer and owner, restarts the cluster's forward sequence at
+   0, and answers ClusterResetAck with the epoch of the ClusterReset. The data
+   of every line that the cluster held in E or M, or was acquiring in a
+   transaction that had sent it data, is lost, so the home marks that line
+   poisoned in memory. A forward to that cluster that is still unanswered
+   counts as answered with NackSD, and its requester is served the poisoned
+   line. A ClusterReset with an epoch the home has already processed is
+   acknowledged and otherwise ignored.
+
+A cache reset therefore never lets another cluster read a stale value of a
+line the reset cluster may have written. It reads the line poisoned instead,
+until a full-line write clears the poison.
 
 Checks on inbound messages
 --------------------------

@@ -1,0 +1,486 @@
+Protocol models
+===============
+
+The coherence protocol and the bank pipeline are model-checked in Murphi with
+rumur. The message-level model holds the whole two-level protocol for one line
+address: the L1s, each cluster's L2 with its tracker, remote access cache (RAC),
+write-back buffer and forward handler, the home and an unordered fabric. The
+compositional models check the same protocol at three clusters, and at two L1s
+per cluster. The pipeline model follows one bank cycle by cycle. Every model checks
+ownership, data value, the absence of unexpected messages and deadlock, and the
+smaller ones also check that every request can complete.
+
+``make model`` runs every model outside CI. It calls ``make -C model``, which
+builds each checker under ``build/model/`` and stops at the first model that
+fails. The generated C is compiled with ``-O2 -mcx16``. A failing run leaves its
+trace in ``build/model/<model>.log.tmp``.
+
+Files
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - contents
+   * - ``model/protocol.m``
+     - types, state, rules and properties of the message-level protocol, shared
+       by the models below
+   * - ``model/msg_level.m``
+     - constants of the whole model: two clusters, one L1 each
+   * - ``model/compose_abstract.m``
+     - constants of the first abstracted protocol: the home whole, three
+       abstracted clusters
+   * - ``model/compose_detail.m``
+     - constants of the second abstracted protocol: cluster 0 whole with two L1s,
+       cluster 1 abstracted
+   * - ``model/bank_pipe.m``
+     - the bank pipeline model
+   * - ``model/Makefile``
+     - builds and runs the checkers; ``msg_level_replay_home``,
+       ``msg_level_replay_fwd`` and ``msg_level_reset`` are ``msg_level.m`` with
+       other constants
+
+Message-level model
+-------------------
+
+Message and state names are those of ``bd_pkg`` (``MSG_GETS``, ``RSP_DATAE``,
+``SRSP_WBDATA``, ``CL_M`` and so on), and message kinds and granted states keep
+their ``bd_pkg`` encodings, so a trace reads against the interface description.
+Data is one bit. The ghost variable ``latest`` holds the value of the last store.
+
+L1
+  MESI. Clean lines are dropped silently. A modified line is written back with
+  ``WbData`` and the L1 sends no request for the line before the ``WbAck``. A
+  snoop that finds no modified copy, a write-back in flight included, is answered
+  with a dataless ``SnpAck``. An L1 keeps its shared copy while its ``Upg`` is
+  outstanding. ``GrantX`` leaves the L1 in E and ``DataM`` in M.
+
+Core channels
+  REQ, RSP, SNP and SRSP per core, each in order, and independent of each other,
+  so a snoop can overtake a response.
+
+L2
+  Exact directory entry (state, sharer vector, L1-exclusive flag), one tracker
+  per core, the line lock with its local or remote phase and its ordered wait
+  list, one RAC entry, one write-back buffer entry and one forward entry. SRSP
+  messages take effect in arrival order. Every grant holds the line until its
+  ``GrantAck``. A forward acts at once while the line is free or in its remote
+  phase, is served from the write-back buffer on a hit, and otherwise waits in
+  the list. The L2 may evict the line whenever it is unlocked: L1 copies are
+  invalidated, a dirty line goes to the write-back buffer with a ``PutM`` and a
+  clean one is dropped silently. A NACKed RAC entry retries after a delay that
+  the model leaves free.
+
+Home
+  One transaction per line, NACK while busy, busy until both the ``Unblock`` and,
+  after a forward, the owner's answer. Invalidation acks are collected at the
+  home. ``NackSD`` makes the home serve the requester from memory, and an ``Upg``
+  from a non-sharer is served as ``GetX``. The owner of record changes when the
+  transaction ends. Every ``PutM`` is answered with ``WbAck`` at once, by the
+  rules of the decisions below.
+
+Fabric
+  Unordered. Messages are kept packed and sorted in an array, so that the order
+  of delivery is free and the slot order adds no states. In the replay variants
+  the fabric may copy one message and deliver both copies.
+
+A message that its receiver does not expect in its current state stops the
+check with ``error``. The stale messages that the specification allows are
+handled explicitly:
+
+* a forward to a cluster that dropped the line is answered ``NackSD``
+  (``FwdGetS``, ``FwdGetX``) or ``InvAck`` (``Inv``),
+* a forward that hits the write-back buffer is served from it,
+* a ``PutM`` from a cluster that is no longer the owner is acknowledged and does
+  not write memory,
+* a snoop for a copy the L1 has dropped, or whose write-back is in flight, gets
+  ``SnpAck``, and a stale sharer bit costs only that snoop,
+* a request from the owner of record (it dropped the line clean) is served from
+  memory,
+* an ``Upg`` from a core or cluster that lost its shared copy is served with
+  data,
+* a copy of a request, ``PutM`` or forward is dropped by the sequence checks.
+
+Properties
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - statement
+   * - single writer across L1s
+     - an L1 in E or M excludes every other valid L1 copy, in any cluster
+   * - single exclusive cluster
+     - a cluster in E or M excludes every other cluster holding the line
+   * - data value
+     - every valid L1 copy, and every abstracted cluster's copy, holds ``latest``
+   * - memory
+     - memory holds ``latest`` while the home is idle and no cluster owns the line
+   * - inclusion
+     - an L1 copy implies the L2 holds the line with the core's sharer bit, and
+       E or M in an L1 implies E or M in the L2 with the L1-exclusive flag
+   * - no unexpected message
+     - ``error`` in every receiver
+   * - deadlock
+     - rumur's deadlock check (a state with no successor other than itself)
+   * - progress
+     - rumur liveness: from every reachable state a state is reachable where no
+       L1 has a request or a write-back outstanding
+
+The progress property is the strongest rumur can check. It excludes states
+from which a request can never complete, but does not bound how long one takes
+and does not exclude a fabric that keeps NACKing the same requester.
+
+Sequence numbers
+~~~~~~~~~~~~~~~~
+
+A request carries its requester tag, a ``PutM`` and its ``WbAck`` the
+write-back buffer's sequence number, and a forward the home's sequence number
+for its destination. The home accepts a request or a ``PutM`` only if its number
+is the next one of that cluster's stream (a NACKed request counts as seen), and
+the forward handler accepts only the next forward. Other copies are dropped. The
+model counts modulo 2 and renumbers every stream from zero after each step, as
+only the distance between the counters matters. A copy lives no longer than the
+next message of its stream, so a one-bit counter never wraps onto a copy in
+flight. The hardware counters are wide enough that this bound is not needed.
+
+Cache reset
+~~~~~~~~~~~
+
+The ``msg_level_reset`` variant lets one cluster take one cache reset at any
+time. The reset clears the cluster's L2, tracker, RAC, write-back buffer and
+forward entry, advances its epoch and sends ``ClusterReset`` with the new
+epoch. Core request ports stay closed until the ``ClusterResetAck`` carrying
+that epoch returns. The cluster's L1s are reset with it, because the lines they
+hold are no longer in the directory and an L1 left valid would break inclusion.
+
+A cluster drops every message whose epoch is not its own. Messages from the
+home carry the epoch the home holds for the destination, and data from an owner
+carries the requester's epoch, which the forward brings. The home drops every
+message from a cluster whose epoch differs from the one it holds, except
+``ClusterReset`` itself. On ``ClusterReset`` the home takes the new epoch,
+restarts the cluster's sequence numbers, removes it as sharer and owner, counts
+its missing ``InvAck`` as received, no longer waits for its ``Unblock`` and
+records no copy for it when the transaction ends, serves the requester of a
+forward that went to it from memory, and answers ``ClusterResetAck``.
+
+The loss of data that the specification accepts is followed by a ghost flag.
+It is set when the reset cluster held the only copy of the latest store, or
+when a line on its way to the reset cluster is dropped as stale, and the value
+checks are suspended until the next store, or until every copy and every data
+message agrees with memory after the ``ClusterReset``.
+
+Compositional models
+--------------------
+
+Three clusters with two L1s each do not fit the whole model, so the protocol is
+split into two abstracted protocols by the method of the reference documents.
+An abstracted cluster keeps its L2 state and data, RAC, write-back buffer and
+forward handler, so all that the home and the other clusters see of it is
+exact. It loses its L1s, trackers and core channels. Their effect on the L2 is
+replaced by over-approximating rules: the cluster may miss at any time (``GetS``
+or ``GetX`` from I, ``Upg`` from S), may take L1 data into its L2 (a
+``WbData`` or ``SnpAckData``) with any value, and may evict the line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - model
+     - whole
+     - abstracted
+     - checks
+   * - ``compose_abstract``
+     - the home and fabric
+     - clusters 0, 1 and 2
+     - inter-cluster ownership and data with three clusters, progress
+   * - ``compose_detail``
+     - cluster 0 with two L1s, the home and fabric
+     - cluster 1
+     - every property of cluster 0 at two L1s, and the lemma obligations
+
+Because every cluster runs the same logic, a lemma proved for cluster 0 in
+``compose_detail`` holds for every cluster, which is what makes its use in the
+abstracted clusters of both models sound. The induction over steps in the
+reference documents applies unchanged.
+
+``compose_detail`` was first run with two abstracted clusters. It had explored
+5.3 million states with 150,000 still queued when it was stopped after 15
+minutes, so it was cut down to one abstracted cluster. Three clusters with two
+L1s in one of them are therefore not checked together: ``compose_abstract``
+covers three clusters and ``compose_detail`` two L1s.
+
+Lemmas
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - name
+     - statement, in terms of the L2
+     - strengthens
+     - counterexample that motivated it
+   * - ``wb_implies_exclusive``
+     - While a ``WbData`` (or ``SnpAckData``) from core k is queued on SRSP or
+       is accepted, the directory entry of the line is in E or M with sharer
+       bit k and the L1-exclusive flag set.
+     - the rule "abstract cluster takes L1 data" in both abstracted protocols
+     - ``compose_abstract`` without the lemma: an abstracted cluster in I writes
+       the line, and memory no longer holds the latest store (one step, 8
+       states). The lemma is checked on cluster 0 in ``compose_detail``.
+
+Bank pipeline model
+-------------------
+
+One bank with two cores on one line of one set, the smallest size at which
+requests collide in the pipeline. Each clock edge moves every pass one stage.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - modelled work
+   * - P0
+     - arbitration (fill and tracker completions, forwards, L1 write-backs,
+       replays, new requests) and directory read
+   * - P1
+     - hazard check against P2 to P4 of the same set (the pass is held), line
+       lock lookup
+   * - P2
+     - decode, directory write, data-array read or write, wait-list insert
+   * - P3, P4
+     - data out and routing to the core, the RAC or the forward answer
+       (no decisions)
+
+The tables are the directory entry, the data array, the line lock (trackers
+and forward entry with their phase) with its wait list, the RAC entry and one
+write-back slot per core. Only the stated stalls and bypasses are modelled: the
+P2 directory write is bypassed to the passes in P0 and P1, a pass in P1 is held
+while P2 to P4 hold a pass of the same set, SRSP messages of a core retire in
+order and a snoop response or ``GrantAck`` waits until that core's earlier
+``WbData`` has written the array, the fill installs tag and state in P2 before
+the ``Unblock``, and every grant holds the line until its ``GrantAck``. The
+home and the other clusters are an environment that answers the RAC request
+when it is not forwarding, and forwards ``FwdGetS``, ``FwdGetX`` or ``Inv`` by
+its view of the cluster while no request of the cluster is being served.
+
+The checks are: every pass decodes in P2 the directory entry as it stands (no
+stale read), every grant and forward answer carries ``latest`` (data written in
+order wins), single writer between the cores and the other clusters, the data
+value of every L1 copy, and progress. The constants ``DIR_BYPASS``,
+``SRSP_IN_ORDER`` and ``UNBLOCK_AFTER_INSTALL`` can be cleared to see the
+failure each rule prevents. Clearing ``DIR_BYPASS`` gives a stale decode in 920
+states and clearing ``SRSP_IN_ORDER`` gives a forward answered with stale data
+(DR-01) in 11,242 states. Clearing ``UNBLOCK_AFTER_INSTALL`` alone gives no
+failure, because the fill holds the line in its local phase until its pass has
+decoded, so a forward waits. DR-02 needs the victim eviction to show, and the
+victim is not in this model.
+
+Results
+-------
+
+Measured on the 8-core development machine with rumur's default thread count,
+while other jobs loaded it, so the times are upper bounds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - model
+     - size
+     - states
+     - run time
+   * - ``msg_level``
+     - 2 clusters, 1 L1 each, no copies, with progress
+     - 429,346
+     - 23 s
+   * - ``msg_level_replay_home``
+     - as above, one copied request or ``PutM``, no progress check
+     - 3,800,848
+     - 160 s
+   * - ``msg_level_replay_fwd``
+     - as above, one copied forward, no progress check
+     - 4,537,896
+     - 128 s
+   * - ``compose_abstract``
+     - home, 3 abstracted clusters, with progress
+     - 882,626
+     - 37 s
+   * - ``compose_detail``
+     - cluster 0 with 2 L1s, 1 abstracted cluster, no progress check
+     - 1,377,190
+     - 56 s
+   * - ``bank_pipe``
+     - 1 bank, 2 cores, 1 line, with progress
+     - 424,362
+     - 9 s
+   * - ``msg_level_reset``
+     - 2 clusters, 1 L1 each, one cache reset, no progress check
+     - fails (``model_reset_forward_target``) after 17,000 to 116,000 states,
+       depending on the order the threads take
+     - under 1 s
+
+A whole ``make model`` took 14 minutes, compilation included. The checkers use
+little more than one core for most of a run, so a 2-core machine takes about
+the same time. The replay variants and ``compose_detail`` leave out the
+progress check to stay within five minutes.
+
+Decisions
+---------
+
+The specification left these points open or had to be changed.
+
+1. While the home waits for the answer to a forward, a ``PutM`` from the
+   forward's target (the owner of record) writes memory, unless the
+   requester's own ``PutM`` has already arrived. The owner's ``WbAck`` can free
+   its write-back buffer before the forward reaches it, and the forward is then
+   answered ``NackSD`` and served from memory. A ``PutM`` from the old owner
+   that arrives after the requester's, or after the transaction has ended, does
+   not write memory, because it would overwrite newer data. This changes the
+   rule that ignored every later ``PutM`` from the old owner.
+2. While busy, the home accepts a ``PutM`` from the current requester if it was
+   granted E or M. It writes memory and leaves the line unowned when the
+   transaction ends. A ``PutM`` from a requester granted S is an error.
+3. A request or ``PutM`` is accepted only as the next number of its cluster's
+   stream, and a NACKed request counts as seen, so a copy of a NACKed request is
+   never served later.
+4. A ``GetS`` from the owner of record, and a ``GetS`` whose forward is answered
+   ``NackSD``, are granted E from memory.
+5. A forward that waits goes behind the longest run of queued requests at the
+   head of the wait list that can finish inside the cluster.
+6. Snoop responses reach the directory only through the completion pass in P2
+   (``PASS_SNPDONE``, ``PASS_FWDDONE``), which clears the sharer bits of the
+   snooped cores and the L1-exclusive flag. Writing them when they arrive left
+   passes already in flight with a stale entry.
+7. Granted fill data not yet installed is a local phase of the line, from the
+   arrival of the data until the fill pass has decoded.
+8. A pass whose P1 lookup found the line locked joins the wait list in P2, and
+   the head of the wait list is examined again after every decode, so a
+   ``GrantAck`` that frees the line between the lookup and the decode does not
+   leave the pass waiting.
+9. A cache reset also resets the cluster's L1s, and a line that a forward was
+   moving to the reset cluster is lost with it (this is open, see below).
+
+Counterexamples
+---------------
+
+Each counterexample is kept as a scenario in ``dv/tests/cases/``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - scenario
+     - model
+     - found
+     - decided
+   * - ``model_putm_before_forward``
+     - ``msg_level``
+     - The old owner's ``PutM`` overtakes the ``FwdGetX``, is ignored, and its
+       ``WbAck`` frees the buffer. The forward is answered ``NackSD`` and the
+       requester gets stale memory.
+     - decision 1
+   * - ``model_replayed_forward``
+     - ``msg_level_replay_fwd``
+     - A copy of an old ``FwdGetS`` arrives after the next forward. With the
+       model's first one-bit counter it looked new and met a second forward.
+     - The forward handler rejects a forward already seen. The model bounds the
+       lifetime of a copy (sequence numbers above).
+   * - ``model_snoop_result_in_p2``
+     - ``bank_pipe``
+     - A ``SnpAck`` written to the directory on arrival leaves a forward pass in
+       flight with a stale entry.
+     - decision 6
+   * - ``model_dir_bypass``
+     - ``bank_pipe`` with ``DIR_BYPASS`` cleared
+     - A request read in P0 misses the fill's P2 write.
+     - Confirms the bypass.
+   * - ``model_srsp_order``
+     - ``bank_pipe`` with ``SRSP_IN_ORDER`` cleared
+     - A ``SnpAck`` overtakes the same core's ``WbData`` and the forward answers
+       with the old array data.
+     - Confirms DR-01.
+   * - ``model_reset_stale_request``
+     - ``msg_level_reset``
+     - A ``GetX`` sent before the reset reaches the home before the
+       ``ClusterReset``. Its ``FwdGetX`` moves the other cluster's dirty line to
+       the reset cluster, which drops it as stale, so a store of a cluster that
+       was never reset is lost.
+     - Open. The model counts it as accepted loss (decision 9) so that it can go
+       on.
+   * - ``model_reset_forward_target``
+     - ``msg_level_reset``
+     - The owner answers ``FwdGetS`` and is reset before its ``ShWb`` arrives.
+       On ``ClusterReset`` the home serves the requester from memory as well,
+       the requester can install either data, and the home records E where the
+       requester may hold S with a newer value. A later ``Upg`` is then served
+       from stale memory.
+     - Open. ``msg_level_reset`` fails here.
+
+Scenario format
+~~~~~~~~~~~~~~~
+
+A scenario is plain text, one event per line, in the order the model took
+them. Lines starting with ``#`` are comments. Clusters and cores are numbered
+from 0, and ``C.K`` names core K of cluster C (the bank scenarios have one
+cluster and name only the core).
+
+.. list-table::
+   :header-rows: 1
+
+   * - line
+     - meaning
+   * - ``core C.K RdS|RdX|Upg``
+     - the core sends the request
+   * - ``core C.K store V``, ``core C.K drop``, ``core C.K WbData V``
+     - the core stores V, drops a clean line, or writes its line back
+   * - ``core C.K take OP``, ``core C.K answer OP``
+     - the core takes the next response, or answers the next snoop
+   * - ``core C.K GrantAck``, ``core C.K SnpAck``
+     - the core's SRSP message, where its order matters
+   * - ``fabric deliver MSG [field=value ...] SRC->DST``
+     - the fabric delivers that message (``home`` names the home)
+   * - ``fabric replay MSG ...``, ``fabric deliver copy MSG ...``
+     - the fabric makes a copy of a message in flight, and later delivers it
+   * - ``l2 C evict``
+     - the L2 of cluster C chooses the line as a victim
+   * - ``reset cluster C``
+     - cache reset of cluster C
+   * - ``clock N``
+     - N cycles of the bank pass
+   * - ``expect TEXT``
+     - what the specification requires at that point
+
+Open questions
+--------------
+
+Both reset counterexamples need a decision in the specification, and
+``make model`` fails on ``msg_level_reset`` until then.
+
+* A stale request from the reset cluster. The cluster could return exclusive
+  data that arrives with its old epoch to the home (a ``PutM`` under the new
+  epoch, written to memory if no owner has been recorded since), or the
+  specification could state that a line being moved to a cluster when it is
+  reset is lost.
+* A forward answer in flight from the reset cluster. If the specification
+  bounds fabric delivery below the 256-cycle directory sweep, every answer sent
+  before the reset reaches the home before ``ClusterReset``, and serving the
+  requester from memory is then safe. Without such a bound the home cannot tell
+  whether the requester will also get the owner's data. The model has no time
+  bound and cannot show the first option.
+
+Left out
+--------
+
+* Only one cache reset of one cluster is checked, and the register reset is not
+  modelled.
+* Escalation and the home's reservation for the oldest escalated requester are
+  abstracted to a free retry delay. Starvation is not checked.
+* Merging of reads onto a pending ``GetS`` is not modelled. A second reader
+  waits in the wait list.
+* CRC, poison, ECC and the error log are not modelled. Copies of responses are
+  not injected.
+* One line address only, so inclusion victims of other lines and the
+  write-back buffer full case are outside the message-level model. The bank
+  model has no victim eviction and no write-back buffer.
+* In the bank model the fill's data reaches the core from P4 rather than
+  straight from the RAC buffer.

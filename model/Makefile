@@ -1,0 +1,53 @@
+# make -C model, from the top-level make model
+BUILD ?= ../build/model
+RUMUR ?= rumur
+CC ?= cc
+CFLAGS ?= -O2 -mcx16
+RUMUR_FLAGS ?= --pack-state off
+
+# each protocol model is its constants followed by the shared protocol
+# msg_level_reset still fails (see doc/protocol_model.rst), so it runs last
+MODELS := msg_level msg_level_replay_home msg_level_replay_fwd compose_abstract compose_detail bank_pipe \
+          msg_level_reset
+
+.PHONY: all clean
+.SECONDARY:
+all: $(addprefix $(BUILD)/,$(addsuffix .log,$(MODELS)))
+
+$(BUILD):
+	mkdir -p $@
+
+$(BUILD)/msg_level_replay_home.m: msg_level.m protocol.m | $(BUILD)
+	sed -e 's/REPLAY_BUDGET: 0;/REPLAY_BUDGET: 1;/' -e 's/REPLAY_FORWARDS: true;/REPLAY_FORWARDS: false;/' \
+	    -e 's/CHECK_PROGRESS: true;/CHECK_PROGRESS: false;/' msg_level.m | cat - protocol.m > $@
+
+$(BUILD)/msg_level_replay_fwd.m: msg_level.m protocol.m | $(BUILD)
+	sed -e 's/REPLAY_BUDGET: 0;/REPLAY_BUDGET: 1;/' -e 's/REPLAY_TO_HOME: true;/REPLAY_TO_HOME: false;/' \
+	    -e 's/CHECK_PROGRESS: true;/CHECK_PROGRESS: false;/' msg_level.m | cat - protocol.m > $@
+
+$(BUILD)/msg_level_reset.m: msg_level.m protocol.m | $(BUILD)
+	sed -e 's/RESET_BUDGET: 0;/RESET_BUDGET: 1;/' -e 's/CHECK_PROGRESS: true;/CHECK_PROGRESS: false;/' \
+	    msg_level.m | cat - protocol.m > $@
+
+$(BUILD)/%.m: %.m protocol.m | $(BUILD)
+	cat $< protocol.m > $@
+
+$(BUILD)/bank_pipe.m: bank_pipe.m | $(BUILD)
+	cp $< $@
+
+$(BUILD)/%.c: $(BUILD)/%.m
+	$(RUMUR) $(RUMUR_FLAGS) --output $@ $<
+
+$(BUILD)/%: $(BUILD)/%.c
+	$(CC) $(CFLAGS) -o $@ $< -lpthread
+
+# the checker exits non-zero when it finds an error, which fails the target
+$(BUILD)/%.log: $(BUILD)/%
+	@echo "checking $*"
+	@start=$$(date +%s); $< > $@.tmp 2>&1; status=$$?; \
+	  echo "run time $$(( $$(date +%s) - start )) s" >> $@.tmp; \
+	  grep -v "states explored in\|liveness constraints proved" $@.tmp | tail -7; \
+	  if [ $$status -ne 0 ]; then echo "$* failed, trace in $@.tmp"; exit 1; fi; mv $@.tmp $@
+
+clean:
+	rm -rf $(BUILD)

@@ -268,7 +268,7 @@ module bd_bank
   // tag and directory reads
   bd_tag_array u_tags (
       .clk(clk),
-      .rd_en(p0_open),
+      .rd_en(issue),
       .rd_set(p0_set),
       .rd_tags(tag_rd),
       .wr_en(tag_wr_q),
@@ -278,7 +278,7 @@ module bd_bank
 
   bd_dir_array u_dir (
       .clk(clk),
-      .rd_en(p0_open),
+      .rd_en(issue),
       .rd_set(p0_set),
       .rd_entries(dir_rd),
       .wr_en(dir_wr_en),

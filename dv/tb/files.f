@@ -1,5 +1,6 @@
 -f rtl/bd_l2.f
 -f dv/models/models.f
+-f dv/bind/checkers.f
 dv/tlm/bd_tlm_mon.sv
 dv/tb/bd_tb_pkg.sv
 dv/tb/bd_l1_model.sv

@@ -31,6 +31,6 @@ rtl/bank/bd_bank_arb.sv
 rtl/bank/bd_bank_decode.sv
 rtl/bank/bd_bank.sv
 rtl/bank/bd_bank_chk.sv
-dv/tests/bank/bd_bank_bind.sv
+dv/bind/bd_bank_bind.sv
 dv/tests/bank/bank_ref_pkg.sv
 dv/tests/bank/tb.sv

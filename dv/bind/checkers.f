@@ -19,3 +19,4 @@ dv/bind/bd_ram_bind.sv
 dv/bind/bd_data_array_bind.sv
 dv/bind/bd_regs_bind.sv
 dv/bind/bd_bank_bind.sv
+dv/bind/bd_lemma_chk.sv

@@ -242,7 +242,9 @@ is done whether or not the line is locked. Otherwise the data is dropped and
 ingress releases the core's next SRSP message.
 
 ``PASS_FWD`` looks up a forward. A line in the write-back buffer gives
-``FWDR_WBB``. A line held in a local phase gives ``FWDR_WAIT``. Otherwise,
+``FWDR_WBB`` for FwdGetS and FwdGetX, and ``FWDR_NOT_HELD`` (InvAck) for Inv,
+which the home sends when a FwdGetS served from the buffer left the cluster
+listed as a sharer. A line held in a local phase gives ``FWDR_WAIT``. Otherwise,
 with the line absent or in I, the result is ``FWDR_NOT_HELD``. A forward that
 the legality table of ``interface.rst`` forbids for the line's state gives
 ``FWDR_ILLEGAL``. If L1 copies must be recalled (SnpShared to an exclusive

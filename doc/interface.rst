@@ -418,7 +418,10 @@ the write-back buffer until its WbAck. A clean victim is dropped silently.
 Requests from the cluster for a line in the write-back buffer wait until the
 entry is acknowledged.
 
-For a forward the cluster answers as follows. It always answers exactly once.
+For a forward the cluster answers as follows. It always answers exactly once,
+and its Data to the requester leaves the DAT port before its answer to the
+home leaves the RSP port, so a cache reset can never leave the home with an
+answer while the requester waits for data that was lost.
 
 .. list-table::
    :header-rows: 1
@@ -439,8 +442,9 @@ For a forward the cluster answers as follows. It always answers exactly once.
      - nothing (dropped silently)
      - NackSD
    * - Inv
-     - S, or nothing
-     - InvAck; the cluster keeps nothing
+     - S, nothing, or the line is in the write-back buffer
+     - InvAck; the cluster keeps nothing but the buffer entry, which stays
+       until its WbAck
 
 Rules of the home
 -----------------
@@ -569,7 +573,7 @@ class, and is written to the error log with its syndrome.
    * - in the write-back buffer
      - legal
      - legal
-     - illegal
+     - legal (InvAck)
 
 A forward judged illegal is not answered, and its sequence number is treated
 as seen. The core-side checks are these:

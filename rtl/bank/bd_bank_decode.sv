@@ -278,7 +278,7 @@ module bd_bank_decode
         fwd_dirty = (cur.state == CL_M) || (is_fwddone && l1_data);
 
         if (!is_fwddone && wbb_hit) begin
-          evt.fwd_result = (pass.fwd_type == MSG_INV) ? FWDR_ILLEGAL : FWDR_WBB;
+          evt.fwd_result = (pass.fwd_type == MSG_INV) ? FWDR_NOT_HELD : FWDR_WBB;
           evt.wbb = wbb_idx;
         end else if ((trk_hit && !trk_remote) || fwd_other) begin
           evt.fwd_result = FWDR_WAIT;

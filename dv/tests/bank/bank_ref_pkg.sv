@@ -464,7 +464,7 @@ package bank_ref_pkg;
       o.evt.kind = EVT_FWD_RESULT;
       o.evt.fwd  = p.fwd;
       if (!done && lk.wbb_hit) begin
-        if (p.fwd_type == MSG_INV) o.evt.fwd_result = FWDR_ILLEGAL;
+        if (p.fwd_type == MSG_INV) o.evt.fwd_result = FWDR_NOT_HELD;
         else begin
           o.evt.fwd_result = FWDR_WBB;
           o.evt.wbb = lk.wbb_idx;

@@ -1210,7 +1210,7 @@ module tb;
       wbb_entry[i] = 3;
       fwd_evt(10, MSG_FWDGETS, line(13, 'h605), FWDR_WBB, e);
       if (e.wbb != 3) fail("buffer entry");
-      fwd_evt(11, MSG_INV, line(13, 'h605), FWDR_ILLEGAL, e);
+      fwd_evt(11, MSG_INV, line(13, 'h605), FWDR_NOT_HELD, e);
       // a request for a line in the buffer waits for it
       req_evt(5, 0, REQ_RDS, line(13, 'h605), EVT_WAIT, e);
       if (e.owner != trk_of(5, 0) || e.owner_is_fwd || e.wbb != 3) fail("wait for the buffer");

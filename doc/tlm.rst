@@ -172,7 +172,8 @@ Checks on outgoing messages
      - a dirty victim that no L1 may hold, with its value, on a free
        write-back buffer entry whose generation advances, one per line
    * - fabric RSP ClusterReset
-     - once per reset, after the sweep, with the new epoch in ``dst_epoch``
+     - after the sweep, with the new epoch in ``dst_epoch``, once per reset
+       unless it is resent (see Reset)
    * - every fabric message
      - correct CRC, a type of the port's vnet, ``src`` the own cluster,
        ``dst`` the home (the requester for Data), ``dirty`` set for ShWb and
@@ -218,6 +219,15 @@ with ``rst_n`` low. The model then expects no transfer for the sweep, 256
 cycles (64 with ``BD_REDUCED``) less one cycle of tolerance, then
 ClusterReset, and no core request before a ClusterResetAck with the new
 epoch.
+
+The ClusterReset may be sent again, with the same epoch, when no
+ClusterResetAck with that epoch has arrived 4,096 cycles after the previous
+one was transferred. Each repeat restarts the count. A repeat is timed from
+the cycle in which its valid was raised, which the monitor passes with every
+outgoing fabric message. A repeat offered before the ack arrived is legal even
+if it is transferred after the ack, because the block cannot withdraw it. A
+repeat offered sooner than 4,096 cycles, with another epoch, or in a cycle
+after the ack arrived is a violation.
 
 A reset with ``por_n`` low at any edge sets the expected epoch to 0. A reset
 without it advances the epoch by one, modulo 4. If the first reset of the
@@ -265,7 +275,8 @@ listed.
        Corrupted and duplicated messages ignored, poison carried. GetX for
        an RdX on a shared line and for an Upg whose core lost its copy.
        Data with grant M or none to a GetS ignored. The epoch through 3 and
-       back to 0 at a power-on reset
+       back to 0 at a power-on reset. ClusterReset resent twice without an
+       ack, and a resend held by the fabric while its ack arrives
    * - responses
      - DataE beside an exclusive L1, stale data, no request, DataM with the
        cluster in S, GrantX to a non-sharer, lost poison, beat 0 twice, WbAck
@@ -288,4 +299,5 @@ listed.
      - transfer during the sweep, wrong ClusterReset epoch, request before
        ClusterResetAck, payload changed while ready was low, input and
        output taken at the first edge of a reset, output in a later cycle of
-       it, ClusterReset epoch 1 after a power-on reset
+       it, ClusterReset epoch 1 after a power-on reset. ClusterReset resent
+       after 4,095 cycles, with another epoch, or after its ack

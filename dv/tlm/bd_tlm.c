@@ -33,6 +33,7 @@ enum { CL_I = 0, CL_S = 1, CL_E = 2, CL_M = 3 };
 #define HOME 8
 #define HDR_W 94
 #define SEQ_WINDOW 128
+#define CRESET_RESEND 4096
 #define MAXC 16
 #define MAXF 4
 
@@ -166,6 +167,7 @@ static int cluster_id;
 static int epoch, epoch_known;
 static int por_in_reset;
 static int creset_sent, creset_acked;
+static int64_t creset_cycle, creset_ack_cycle;
 
 static line_t **table;
 static int table_bits, table_used;
@@ -919,6 +921,7 @@ static void clear_state(void) {
   memset(snp, 0, sizeof snp);
   memset(srsp_half, 0, sizeof srsp_half);
   creset_sent = creset_acked = 0;
+  creset_cycle = creset_ack_cycle = 0;
 }
 
 /* DPI entry points */
@@ -1261,8 +1264,8 @@ void bd_tlm_core_srsp(int64_t cycle, int core, int op, int id, int tag, int64_t 
 /* outbound fabric */
 static int own_node(void) { return cluster_id; }
 
-void bd_tlm_fab_out(int64_t cycle, int vnet, const svBitVecVal *hdr, const svBitVecVal *data,
-                    int poison, int crc) {
+void bd_tlm_fab_out(int64_t cycle, int64_t offered, int vnet, const svBitVecVal *hdr,
+                    const svBitVecVal *data, int poison, int crc) {
   char chan[32], seen_text[256], tagt[96];
   hdr_t h;
   int dat = vnet == V_DAT;
@@ -1298,8 +1301,21 @@ void bd_tlm_fab_out(int64_t cycle, int vnet, const svBitVecVal *hdr, const svBit
     violation(chan, "expected dirty %d; seen %s", h.type == M_SHWB || h.type == M_PUTM, seen_text);
 
   if (h.type == M_CLRESET) {
+    /* a repeat is judged from the cycle its valid rose, because a resend already offered
+       cannot be withdrawn when the ack arrives */
     if (creset_sent) {
-      violation(chan, "expected one ClusterReset per reset; seen another");
+      if (creset_acked && creset_ack_cycle < offered)
+        violation(chan, "expected no ClusterReset after the ClusterResetAck of epoch %d (cycle "
+                  "%lld); seen another offered at cycle %lld", epoch,
+                  (long long)creset_ack_cycle, (long long)offered);
+      else if (offered - creset_cycle < CRESET_RESEND)
+        violation(chan, "expected a repeated ClusterReset no earlier than %d cycles after the "
+                  "last one (cycle %lld); seen one offered after %lld cycles", CRESET_RESEND,
+                  (long long)creset_cycle, (long long)(offered - creset_cycle));
+      else if (h.dst_epoch != epoch)
+        violation(chan, "expected the repeated ClusterReset with epoch %d; seen epoch %d", epoch,
+                  h.dst_epoch);
+      creset_cycle = now;
       return;
     }
     if (epoch_known && h.dst_epoch != epoch) {
@@ -1309,6 +1325,7 @@ void bd_tlm_fab_out(int64_t cycle, int vnet, const svBitVecVal *hdr, const svBit
       epoch_known = 1;
     }
     creset_sent = 1;
+    creset_cycle = now;
     return;
   }
   if (!creset_sent) {
@@ -1531,7 +1548,10 @@ void bd_tlm_fab_in(int64_t cycle, int vnet, const svBitVecVal *hdr, const svBitV
 
   if (h.type == M_CLRESETACK) {
     stats[ST_IN_DROPPED]--;
-    if (creset_sent) creset_acked = 1;
+    if (creset_sent && !creset_acked) {
+      creset_acked = 1;
+      creset_ack_cycle = now;
+    }
     return;
   }
 

@@ -123,6 +123,7 @@ module bd_tlm_mon
   );
   import "DPI-C" function void bd_tlm_fab_out(
     input longint cycle,
+    input longint offered,
     input int vnet,
     input bit [FAB_HDR_W-1:0] hdr,
     input bit [LINE_W-1:0] data,
@@ -158,10 +159,14 @@ module bd_tlm_mon
   logic [FAB_MSG_W-1:0] req_last, rsp_out_last;
   logic [FAB_DAT_W-1:0] dat_out_last;
   logic live;
+  longint req_offered, rsp_offered, dat_offered;
 
   initial begin
     cycle = 0;
     live = 1'b0;
+    req_offered = 0;
+    rsp_offered = 0;
+    dat_offered = 0;
     rsp_wait = '0;
     snp_wait = '0;
     req_wait = 1'b0;
@@ -177,9 +182,10 @@ module bd_tlm_mon
 
   final bd_tlm_summary();
 
-  function automatic void fab_out(input int vnet, input fab_hdr_t hdr, input line_t data,
-                                  input logic poison, input logic [CRC_W-1:0] crc);
-    bd_tlm_fab_out(cycle, vnet, hdr, data, int'(poison), int'(crc));
+  function automatic void fab_out(input longint offered, input int vnet, input fab_hdr_t hdr,
+                                  input line_t data, input logic poison,
+                                  input logic [CRC_W-1:0] crc);
+    bd_tlm_fab_out(cycle, offered, vnet, hdr, data, int'(poison), int'(crc));
   endfunction
 
   function automatic void fab_in(input int vnet, input fab_hdr_t hdr, input line_t data,
@@ -264,6 +270,11 @@ module bd_tlm_mon
   always @(posedge clk) begin
     string text;
     cycle = cycle + 1;
+
+    // first cycle of each outbound offer
+    if (fab_req_out_valid === 1'b1 && !req_wait) req_offered = cycle;
+    if (fab_rsp_out_valid === 1'b1 && !rsp_out_wait) rsp_offered = cycle;
+    if (fab_dat_out_valid === 1'b1 && !dat_out_wait) dat_offered = cycle;
     sender_rules();
     if (rst_n === 1'b0 || rst_n === 1'b1) live = 1'b1;
     if (live) begin
@@ -281,17 +292,17 @@ module bd_tlm_mon
       if (fab_dat_out_valid === 1'b1 && fab_dat_out_ready === 1'b1) begin
         fab_dat_t msg;
         msg = fab_dat_out_msg;
-        fab_out(int'(VNET_DAT), msg.hdr, msg.data, msg.poison, msg.crc);
+        fab_out(dat_offered, int'(VNET_DAT), msg.hdr, msg.data, msg.poison, msg.crc);
       end
       if (fab_rsp_out_valid === 1'b1 && fab_rsp_out_ready === 1'b1) begin
         fab_msg_t msg;
         msg = fab_rsp_out_msg;
-        fab_out(int'(VNET_RSP), msg.hdr, '0, 1'b0, msg.crc);
+        fab_out(rsp_offered, int'(VNET_RSP), msg.hdr, '0, 1'b0, msg.crc);
       end
       if (fab_req_out_valid === 1'b1 && fab_req_out_ready === 1'b1) begin
         fab_msg_t msg;
         msg = fab_req_out_msg;
-        fab_out(int'(VNET_REQ), msg.hdr, '0, 1'b0, msg.crc);
+        fab_out(req_offered, int'(VNET_REQ), msg.hdr, '0, 1'b0, msg.crc);
       end
 
       for (int c = 0; c < NUM_CORES; c++) begin

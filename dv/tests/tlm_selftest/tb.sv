@@ -255,7 +255,7 @@ module tb;
   endfunction
 
   // reset and the ClusterReset handshake
-  task automatic reset(input logic power_on);
+  task automatic reset(input logic power_on, input logic acked = 1'b1);
     @(negedge clk);
     rst_n = 1'b0;
     por_n = !power_on;
@@ -265,6 +265,16 @@ module tb;
     epoch = power_on ? 2'd0 : epoch + 2'd1;
     idle(SWEEP_CYCLES);
     fab_out(hdr(MSG_CLRESET, {1'b0, OWN}, HOME_NODE, '0, '0, 0, epoch));
+    if (acked) fab_in(hdr(MSG_CLRESETACK, HOME_NODE, {1'b0, OWN}, '0, '0, 0, epoch));
+  endtask
+
+  // a ClusterReset transferred after idle(gap - 2) follows the previous one by gap cycles
+  task automatic cluster_reset_after(input int gap, input epoch_t sent_epoch);
+    idle(gap - 2);
+    fab_out(hdr(MSG_CLRESET, {1'b0, OWN}, HOME_NODE, '0, '0, 0, sent_epoch));
+  endtask
+
+  task automatic cluster_reset_ack();
     fab_in(hdr(MSG_CLRESETACK, HOME_NODE, {1'b0, OWN}, '0, '0, 0, epoch));
   endtask
 
@@ -781,6 +791,60 @@ module tb;
     expect_count("epoch through 3 and back to 0 at power-on", 0);
   endtask
 
+  // ClusterReset resent when its ack is late
+  task automatic cluster_reset_resend();
+    fab_hdr_t h;
+
+    reset(1'b0, 1'b0);
+    cluster_reset_after(4096, epoch);
+    cluster_reset_after(4100, epoch);
+    cluster_reset_ack();
+    fill(0, 0, REQ_RDS, LA, GRANT_E, value(1));
+    expect_count("ClusterReset resent twice without an ack", 0);
+
+    reset(1'b0, 1'b0);
+    h = hdr(MSG_CLRESET, {1'b0, OWN}, HOME_NODE, '0, '0, 0, epoch);
+    idle(4094);
+    @(negedge clk);
+    fab_rsp_out_ready = 1'b0;
+    fab_rsp_out_valid = 1'b1;
+    fab_rsp_out_msg   = {h, crc_hdr(h)};
+    cluster_reset_ack();
+    @(negedge clk);
+    fab_rsp_out_ready = 1'b1;
+    @(negedge clk);
+    fab_rsp_out_valid = 1'b0;
+    expect_count("resend offered before the ack and taken after it", 0);
+
+    reset(1'b0, 1'b0);
+    cluster_reset_after(4095, epoch);
+    expect_count("ClusterReset resent after 4095 cycles", 1);
+
+    reset(1'b0, 1'b0);
+    cluster_reset_after(4096, epoch + 2'd1);
+    expect_count("ClusterReset resent with another epoch", 1);
+
+    reset(1'b0, 1'b0);
+    cluster_reset_ack();
+    cluster_reset_after(5000, epoch);
+    expect_count("ClusterReset resent after its ack", 1);
+
+    reset(1'b0, 1'b0);
+    idle(20);
+    cluster_reset_ack();
+    h = hdr(MSG_CLRESET, {1'b0, OWN}, HOME_NODE, '0, '0, 0, epoch);
+    idle(4090);
+    @(negedge clk);
+    fab_rsp_out_ready = 1'b0;
+    fab_rsp_out_valid = 1'b1;
+    fab_rsp_out_msg   = {h, crc_hdr(h)};
+    idle(3);
+    fab_rsp_out_ready = 1'b1;
+    @(negedge clk);
+    fab_rsp_out_valid = 1'b0;
+    expect_count("resend offered after the ack", 1);
+  endtask
+
   initial begin
     rst_n = 1'b0;
     por_n = 1'b0;
@@ -858,6 +922,7 @@ module tb;
     bad_requests();
     bad_forwards();
     bad_ports();
+    cluster_reset_resend();
 
     $display("tlm_selftest: %0d passed, %0d failed", passes, mismatches);
     if (mismatches == 0) $display("PASS");

@@ -193,7 +193,9 @@ module bd_home_model
     requester = entry.txn.requester;
     if (entry.txn.requester_gone) begin
       entry.owner = -1;
-      if (entry.txn.fwd_shared) entry.sharers = NUM_CLUSTERS'(1) << entry.txn.fwd_target;
+      // the other sharers of a GetX or Upg have been invalidated though the requester is gone
+      if (entry.txn.kind != MSG_GETS) entry.sharers = '0;
+      else if (entry.txn.fwd_shared) entry.sharers = NUM_CLUSTERS'(1) << entry.txn.fwd_target;
     end else if (entry.txn.kind == MSG_GETS) begin
       if (entry.txn.fwd_shared) begin
         entry.owner = -1;

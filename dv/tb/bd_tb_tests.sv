@@ -1608,6 +1608,557 @@ module bd_tb_tests
     end
   endtask
 
+  // core and fabric transfers at the DUT ports, for the write-back tests
+  typedef enum int {
+    SEEN_SNOOP_SHARED,
+    SEEN_SNOOP_INV,
+    SEEN_SNPACK,
+    SEEN_SNPACKDATA,
+    SEEN_WBDATA,
+    SEEN_CORE_WBACK,
+    SEEN_CORE_DATA,
+    SEEN_FORWARD,
+    SEEN_WBACK
+  } seen_kind_e;
+
+  typedef struct {
+    seen_kind_e kind;
+    longint unsigned cycle;
+    int core;
+    line_addr_t addr;
+    int snoop_tag;
+    req_tag_t tag;
+    msg_type_e msg_type;
+    line_t data;
+  } seen_t;
+
+  localparam int HOLD_FOREVER = 1_000_000;
+
+  bit port_watch = 0;
+  seen_t port_seen[$];
+  beat_t srsp_beat0[NUM_CORES];
+
+  function automatic void see(seen_kind_e kind, int core, logic [PA_W-1:0] pa, int snoop_tag,
+                              line_t data);
+    seen_t item;
+    item.kind = kind;
+    item.cycle = cycle;
+    item.core = core;
+    item.addr = pa[PA_W-1:LINE_OFFSET_W];
+    item.snoop_tag = snoop_tag;
+    item.tag = '0;
+    item.msg_type = MSG_NONE;
+    item.data = data;
+    port_seen.push_back(item);
+  endfunction
+
+  function automatic void see_fabric(seen_kind_e kind, fab_msg_t msg);
+    seen_t item;
+    item.kind = kind;
+    item.cycle = cycle;
+    item.core = -1;
+    item.addr = msg.hdr.addr;
+    item.snoop_tag = 0;
+    item.tag = msg.hdr.tag;
+    item.msg_type = msg.hdr.msg_type;
+    item.data = '0;
+    port_seen.push_back(item);
+  endfunction
+
+  always @(posedge clk) begin
+    if (port_watch && rst_n) begin
+      for (int c = 0; c < NUM_CORES; c++) begin
+        if (tb.core_snp_valid[c] && tb.core_snp_ready[c])
+          see(tb.core_snp_op[c] ? SEEN_SNOOP_INV : SEEN_SNOOP_SHARED, c, tb.core_snp_addr[c],
+              int'(tb.core_snp_tag[c]), '0);
+        if (tb.core_srsp_valid[c] && tb.core_srsp_ready[c]) begin
+          case (core_srsp_op_e'(tb.core_srsp_op[c]))
+            SRSP_SNPACK: see(SEEN_SNPACK, c, tb.core_srsp_addr[c], int'(tb.core_srsp_tag[c]), '0);
+            SRSP_SNPACKDATA, SRSP_WBDATA: begin
+              if (!tb.core_srsp_beat[c]) srsp_beat0[c] = tb.core_srsp_data[c];
+              else
+                see(tb.core_srsp_op[c] == SRSP_WBDATA ? SEEN_WBDATA : SEEN_SNPACKDATA, c,
+                    tb.core_srsp_addr[c], int'(tb.core_srsp_tag[c]),
+                    {tb.core_srsp_data[c], srsp_beat0[c]});
+            end
+            default: ;
+          endcase
+        end
+        if (tb.core_rsp_valid[c] && tb.core_rsp_ready[c] && !tb.core_rsp_beat[c])
+          see(tb.core_rsp_op[c] == RSP_WBACK ? SEEN_CORE_WBACK : SEEN_CORE_DATA, c,
+              tb.core_rsp_addr[c], 0, '0);
+      end
+      if (tb.fab_fwd_in_valid && tb.fab_fwd_in_ready) see_fabric(SEEN_FORWARD, tb.fab_fwd_in_msg);
+      if (tb.fab_rsp_in_valid && tb.fab_rsp_in_ready) begin
+        fab_msg_t msg;
+        msg = tb.fab_rsp_in_msg;
+        if (msg.hdr.msg_type == MSG_WBACK) see_fabric(SEEN_WBACK, msg);
+      end
+    end
+  end
+
+  // first transfer of a kind for a line at or after a cycle, core -1 for any
+  function automatic int seen_index(seen_kind_e kind, int core, line_addr_t addr,
+                                    longint unsigned from = 0);
+    foreach (port_seen[i])
+    if (port_seen[i].kind == kind && (core < 0 || port_seen[i].core == core) &&
+          port_seen[i].addr == addr && port_seen[i].cycle >= from)
+      return i;
+    return -1;
+  endfunction
+
+  function automatic int seen_count(seen_kind_e kind);
+    int count;
+    count = 0;
+    foreach (port_seen[i]) if (port_seen[i].kind == kind) count++;
+    return count;
+  endfunction
+
+  function automatic bit holds_value(line_addr_t addr, line_t line, longint unsigned value);
+    longint unsigned found;
+    return line_value(addr, line, found) && found == value;
+  endfunction
+
+  // messages held by a rule leave the fabric at once; returns how many
+  function automatic int release_held(msg_type_e msg_type, int node, line_addr_t addr,
+                                      bit any_addr);
+    vnet_e vnet;
+    int count;
+    vnet  = msg_vnet(msg_type);
+    count = 0;
+    for (int i = 0; i < bag[node][vnet].size(); i++)
+    if (bag[node][vnet][i].hdr.msg_type == msg_type && bag[node][vnet][i].due > cycle &&
+          (any_addr || bag[node][vnet][i].hdr.addr == addr)) begin
+      bag[node][vnet][i].due = cycle;
+      count++;
+    end
+    return count;
+  endfunction
+
+  function automatic void stop_holding(msg_type_e msg_type, int src);
+    foreach (hold_rules[i])
+    if (hold_rules[i].msg_type == msg_type && hold_rules[i].src == src) hold_rules[i].count = 0;
+  endfunction
+
+  task automatic wait_remotes(int limit);
+    int waited;
+    waited = 0;
+    while (!(remote_idle(0) && remote_idle(1)) && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!(remote_idle(0) && remote_idle(1)))
+      fail("tb", $sformatf("remote clusters busy after %0d cycles", limit));
+  endtask
+
+  // a dirty inclusion victim whose core answers the back-invalidation with its data
+  task automatic test_wb_l1_victim();
+    power_on();
+    port_watch = 1;
+    for (int round = 0; round < NUM_BANKS; round++) begin
+      line_addr_t victim;
+      longint unsigned value;
+      int owner;
+      int fillers;
+      int snoop;
+      int answer;
+      int putm;
+      owner  = (3 * round + 1) % NUM_CORES;
+      victim = line_at(round, 80 + round, 'h400);
+      for (int k = 0; k < 3; k++) core_run(owner, CMD_STORE, victim);
+      value = latest_value(victim);
+      expect_that(get_state(owner, victim) == CL_M, $sformatf(
+                  "l1_%0d holds %s in %s after its stores",
+                  owner,
+                  hex_addr(
+                      victim
+                  ),
+                  get_state(
+                      owner, victim
+                  ).name()
+                  ));
+
+      // the fillers stay in their L1s, so no way of the set is free of L1 copies
+      fillers = 0;
+      while (count_sent(MSG_PUTM, victim, 0) == 0 && fillers < 3 * NUM_WAYS) begin
+        core_run((owner + 1 + fillers % (NUM_CORES - 1)) % NUM_CORES, CMD_LOAD,
+                 line_at(round, 80 + round, 'h401 + fillers));
+        cycles(20);
+        fillers++;
+      end
+      wait_quiet();
+      $display("round %0d: %s left after %0d fillers", round, hex_addr(victim), fillers);
+
+      expect_that(count_sent(MSG_PUTM, victim, 0) == 1, $sformatf(
+                  "%0d PutM for the dirty victim %s", count_sent(MSG_PUTM, victim, 0), hex_addr(
+                  victim)));
+      expect_that(get_state(owner, victim) == CL_I, $sformatf(
+                  "l1_%0d kept %s after its eviction from the L2", owner, hex_addr(victim)));
+      snoop  = seen_index(SEEN_SNOOP_INV, owner, victim);
+      answer = seen_index(SEEN_SNPACKDATA, owner, victim);
+      expect_that(snoop >= 0, $sformatf("no SnpInv to l1_%0d for %s", owner, hex_addr(victim)));
+      expect_that(answer >= 0, $sformatf(
+                  "no SnpAckData from l1_%0d for %s", owner, hex_addr(victim)));
+      if (snoop >= 0 && answer >= 0)
+        expect_that(port_seen[answer].snoop_tag == port_seen[snoop].snoop_tag &&
+                        holds_value(victim, port_seen[answer].data, value),
+                    "SnpAckData with another tag or without the stored value");
+      expect_that(seen_index(SEEN_WBDATA, owner, victim) < 0, "the core wrote the victim back");
+      putm = sent_index(MSG_PUTM, victim, 0);
+      if (putm >= 0) begin
+        expect_that(holds_value(victim, dut_sent[putm].data, value) && !dut_sent[putm].poison,
+                    $sformatf("PutM of %s does not carry store %0d", hex_addr(victim), value));
+        expect_that(dut_sent[putm].hdr.tag.entry < NUM_WBB && dut_sent[putm].hdr.tag.attempt == 0,
+                    $sformatf("PutM tag: %s", msg_text(dut_sent[putm])));
+        if (answer >= 0)
+          expect_that(dut_sent_cycle[putm] > port_seen[answer].cycle,
+                      "PutM sent before the SnpAckData arrived");
+      end
+      expect_that(received_for(MSG_WBACK, victim) == 1, "the PutM was not acknowledged");
+      expect_home_memory(victim, 0);
+
+      // later readers, in the cluster and outside it
+      core_run((owner + 2) % NUM_CORES, CMD_LOAD, victim);
+      expect_that(last_op((owner + 2) % NUM_CORES) == RSP_DATAE, $sformatf(
+                  "reader after the write-back got %s", last_op((owner + 2) % NUM_CORES).name()));
+      remote_run(round % NUM_REMOTE, CMD_LOAD, victim);
+      core_run(owner, CMD_LOAD, victim);
+      remote_run((round + 1) % NUM_REMOTE, CMD_STORE, victim);
+      core_run((owner + 5) % NUM_CORES, CMD_LOAD, victim);
+      wait_quiet();
+    end
+  endtask
+
+  // sixteen victims fill the write-back buffer while the fabric holds their PutM and WbAck
+  task automatic test_wb_full_buffer();
+    line_addr_t dirty[$];
+    line_addr_t spare[$];
+    line_addr_t stalled[2];
+    longint unsigned expected[8];
+    int stalled_core[2];
+    int entries[int];
+    int loads;
+    int requests;
+    int freed;
+    int index;
+    longint unsigned freed_at;
+    power_on();
+    port_watch = 1;
+    for (int i = 0; i < NUM_WAYS; i++) begin
+      dirty.push_back(line_at(2, 70, 'h600 + i));
+      spare.push_back(line_at(3, 71, 'h680 + i));
+    end
+    foreach (dirty[i]) begin
+      core_do(i % NUM_CORES, CMD_STORE, dirty[i]);
+      core_do(i % NUM_CORES, CMD_EVICT, dirty[i]);
+      core_do((i + 4) % NUM_CORES, CMD_STORE, spare[i]);
+      core_do((i + 4) % NUM_CORES, CMD_EVICT, spare[i]);
+    end
+    wait_quiet();
+    expect_that(count_sent(MSG_PUTM, '0, 1) == 0, "a victim left before either set was full");
+
+    // clean fills push the dirty lines out one at a time
+    hold_message(MSG_PUTM, DUT_NODE, '0, 1, HOLD_FOREVER, -1);
+    hold_message(MSG_WBACK, HOME_NODE, '0, 1, HOLD_FOREVER, -1);
+    loads = 0;
+    while (count_sent(MSG_PUTM, '0, 1) < NUM_WBB && loads < 3 * NUM_WAYS) begin
+      core_run(loads % NUM_CORES, CMD_LOAD, line_at(2, 70, 'h640 + loads));
+      cycles(20);
+      loads++;
+    end
+    cycles(50);
+    $display("buffer full after %0d loads", loads);
+    expect_that(count_sent(MSG_PUTM, '0, 1) == NUM_WBB, $sformatf(
+                "%0d PutM, expected %0d", count_sent(MSG_PUTM, '0, 1), NUM_WBB));
+    foreach (dirty[i]) begin
+      index = sent_index(MSG_PUTM, dirty[i], 0);
+      expect_that(index >= 0, $sformatf("no PutM for %s", hex_addr(dirty[i])));
+      if (index >= 0) entries[int'(dut_sent[index].hdr.tag.entry)] = 1;
+    end
+    expect_that(entries.size() == NUM_WBB, $sformatf(
+                "%0d buffer entries named by %0d PutM", entries.size(), NUM_WBB));
+    expect_that(received(MSG_WBACK) == 0, "a WbAck got through the hold");
+
+    // forwards served from the full buffer
+    for (int i = 0; i < 8; i++) expected[i] = latest_value(dirty[i]);
+    for (int i = 0; i < 4; i++) remote_do(0, CMD_LOAD, dirty[i]);
+    for (int i = 4; i < 8; i++) remote_do(1, CMD_STORE, dirty[i]);
+    wait_remotes(3000);
+    expect_that(received(MSG_WBACK) == 0 && count_sent(MSG_PUTM, '0, 1) == NUM_WBB,
+                "the buffer drained while the forwards were served");
+    for (int i = 0; i < 8; i++) begin
+      bit shared;
+      shared = i < 4;
+      expect_that(received_for(shared ? MSG_FWDGETS : MSG_FWDGETX, dirty[i]) == 1, $sformatf(
+                  "no %s for %s", shared ? "FwdGetS" : "FwdGetX", hex_addr(dirty[i])));
+      index = sent_index(MSG_DATA, dirty[i], 0);
+      expect_that(index >= 0, $sformatf("no Data for %s from the buffer", hex_addr(dirty[i])));
+      if (index >= 0)
+        expect_that(dut_sent[index].hdr.dst == node_t'(shared ? 1 : 2) &&
+                        dut_sent[index].hdr.grant == (shared ? GRANT_S : GRANT_M) &&
+                        holds_value(dirty[i], dut_sent[index].data, expected[i]),
+                    $sformatf("Data from the buffer: %s, expected value %0d", msg_text(
+                              dut_sent[index]), expected[i]));
+      if (shared) begin
+        index = sent_index(MSG_SHWB, dirty[i], 0);
+        expect_that(index >= 0 && count_sent(MSG_SHACK, dirty[i], 0) == 0, $sformatf(
+                    "no ShWb for %s from the buffer", hex_addr(dirty[i])));
+        if (index >= 0)
+          expect_that(holds_value(dirty[i], dut_sent[index].data, expected[i]),
+                      "ShWb without the victim's data");
+      end else
+        expect_that(count_sent(MSG_FWDACK, dirty[i], 0) == 1, $sformatf(
+                    "no FwdAck for %s from the buffer", hex_addr(dirty[i])));
+      expect_that(count_sent(MSG_NACKSD, dirty[i], 0) == 0, $sformatf(
+                  "NackSD for %s, which is in the buffer", hex_addr(dirty[i])));
+    end
+
+    // dirty victims of another bank find no free entry
+    stalled[0] = line_at(3, 71, 'h6C0);
+    stalled[1] = line_at(3, 71, 'h6C1);
+    stalled_core[0] = 5;
+    stalled_core[1] = 6;
+    core_do(stalled_core[0], CMD_LOAD, stalled[0]);
+    core_do(stalled_core[1], CMD_STORE, stalled[1]);
+    cycles(400);
+    expect_that(count_sent(MSG_PUTM, '0, 1) == NUM_WBB, "a PutM left a full buffer");
+    for (int k = 0; k < 2; k++)
+      expect_that(get_state(stalled_core[k], stalled[k]) == CL_I, $sformatf(
+                  "%s filled while its dirty victim had no buffer entry", hex_addr(stalled[k])));
+
+    // requests for lines in the buffer wait for their own entry's WbAck
+    requests = count_sent(MSG_GETS, '0, 1) + count_sent(MSG_GETX, '0, 1);
+    core_do(3, CMD_LOAD, dirty[8]);
+    core_do(4, CMD_STORE, dirty[9]);
+    core_do(7, CMD_LOAD, dirty[10]);
+    cycles(300);
+    expect_that(count_sent(MSG_GETS, '0, 1) + count_sent(MSG_GETX, '0, 1) == requests,
+                "a request for a line in the buffer went to the home");
+    expect_that(get_state(3, dirty[8]) == CL_I && get_state(4, dirty[9]) == CL_I &&
+                    get_state(7, dirty[10]) == CL_I, "a line in the buffer was granted");
+    expect_that(release_held(MSG_PUTM, HOME_NODE, dirty[8], 0) == 1, "the PutM was not held");
+    cycles(150);
+    expect_that(get_state(3, dirty[8]) == CL_I, "the line was granted before its WbAck");
+    expect_that(release_held(MSG_WBACK, DUT_NODE, dirty[8], 0) == 1, "the WbAck was not held");
+    wait_core(3);
+    index = seen_index(SEEN_WBACK, -1, dirty[8]);
+    expect_that(index >= 0, "the WbAck never reached the cluster");
+    freed_at = index >= 0 ? port_seen[index].cycle : cycle;
+    index = sent_index(MSG_GETS, dirty[8], 0);
+    expect_that(index >= 0 && dut_sent_cycle[index] > freed_at,
+                "GetS for a line in the buffer before its WbAck");
+    index = seen_index(SEEN_CORE_DATA, 3, dirty[8]);
+    expect_that(index >= 0 && port_seen[index].cycle > freed_at,
+                "data for a line in the buffer before its WbAck");
+    expect_that(get_state(4, dirty[9]) == CL_I && get_state(7, dirty[10]) == CL_I,
+                "a line was granted while its entry waits for its WbAck");
+
+    // one stalled eviction takes the freed entry
+    for (int waited = 0; waited < 1000 && count_sent(MSG_PUTM, '0, 1) == NUM_WBB; waited++)
+      @(posedge clk);
+    expect_that(count_sent(MSG_PUTM, '0, 1) == NUM_WBB + 1, $sformatf(
+                "%0d PutM after one entry was freed", count_sent(MSG_PUTM, '0, 1)));
+    index = -1;
+    foreach (dut_sent[i]) if (dut_sent[i].hdr.msg_type == MSG_PUTM) index = i;
+    if (index >= 0) begin
+      freed = 0;
+      foreach (spare[i]) if (dut_sent[index].hdr.addr == spare[i]) freed = 1;
+      expect_that(freed && dut_sent_cycle[index] > freed_at, $sformatf(
+                  "PutM after the first WbAck: %s", msg_text(dut_sent[index])));
+    end
+
+    // let every held PutM and WbAck go
+    stop_holding(MSG_PUTM, DUT_NODE);
+    stop_holding(MSG_WBACK, HOME_NODE);
+    freed = release_held(MSG_PUTM, HOME_NODE, '0, 1) + release_held(MSG_WBACK, DUT_NODE, '0, 1);
+    $display("released %0d held messages", freed);
+    wait_quiet();
+    for (int k = 0; k < 2; k++)
+      expect_that(get_state(stalled_core[k], stalled[k]) != CL_I, $sformatf(
+                  "%s not filled after the WbAcks", hex_addr(stalled[k])));
+    expect_that(get_state(4, dirty[9]) == CL_M && get_state(7, dirty[10]) != CL_I,
+                "a request for a line in the buffer did not complete");
+    begin
+      int spare_putm;
+      spare_putm = 0;
+      foreach (spare[i]) spare_putm += count_sent(MSG_PUTM, spare[i], 0);
+      expect_that(spare_putm == 2, $sformatf("%0d PutM from the second set, expected 2", spare_putm));
+    end
+    expect_that(received(MSG_WBACK) == count_sent(MSG_PUTM, '0, 1), $sformatf(
+                "%0d WbAck for %0d PutM", received(MSG_WBACK), count_sent(MSG_PUTM, '0, 1)));
+    expect_that(home_stale_putm == 8, $sformatf(
+                "%0d stale PutM at the home, expected 8 behind the forwards", home_stale_putm));
+
+    // read everything back
+    foreach (dirty[i]) remote_do(i % NUM_REMOTE, CMD_LOAD, dirty[i]);
+    foreach (spare[i]) remote_do(i % NUM_REMOTE, CMD_LOAD, spare[i]);
+    wait_quiet();
+    foreach (dirty[i]) core_do(i % NUM_CORES, CMD_LOAD, dirty[i]);
+    foreach (stalled[k]) core_do(k, CMD_LOAD, stalled[k]);
+    wait_quiet();
+  endtask
+
+  // FwdGetX meets the owner's WbData for the same line
+  task automatic test_wb_fwd_l1_wb();
+    int raced;
+    int recalled;
+    power_on();
+    port_watch = 1;
+    raced = 0;
+    recalled = 0;
+    for (int delay = 0; delay < 48; delay++) begin
+      line_addr_t addr;
+      longint unsigned value;
+      int core;
+      int remote;
+      int forward;
+      int data;
+      int wbdata;
+      int wback;
+      int snoop;
+      longint unsigned start;
+      addr = line_at(delay % NUM_BANKS, 90 + delay / NUM_BANKS, 'h700 + delay);
+      core = delay % NUM_CORES;
+      remote = delay % NUM_REMOTE;
+      core_run(core, CMD_STORE, addr);
+      core_run(core, CMD_STORE, addr);
+      value = latest_value(addr);
+      start = cycle;
+      remote_do(remote, CMD_STORE, addr);
+      cycles(delay);
+      core_do(core, CMD_EVICT, addr);
+      wait_quiet();
+
+      expect_that(received_for(MSG_FWDGETX, addr) == 1, $sformatf(
+                  "delay %0d: %0d FwdGetX", delay, received_for(MSG_FWDGETX, addr)));
+      data = sent_index(MSG_DATA, addr, 0);
+      expect_that(data >= 0, $sformatf("delay %0d: no Data for the FwdGetX", delay));
+      if (data >= 0)
+        expect_that(dut_sent[data].hdr.dst == node_t'(remote + 1) &&
+                        dut_sent[data].hdr.grant == GRANT_M &&
+                        holds_value(addr, dut_sent[data].data, value), $sformatf(
+                    "delay %0d: %s, expected grant M and store %0d",
+                    delay,
+                    msg_text(
+                        dut_sent[data]
+                    ),
+                    value
+                    ));
+      expect_that(count_sent(MSG_FWDACK, addr, 0) == 1 && count_sent(MSG_NACKSD, addr, 0) == 0,
+                  $sformatf("delay %0d: FwdAck %0d NackSD %0d", delay, count_sent(
+                            MSG_FWDACK, addr, 0), count_sent(MSG_NACKSD, addr, 0)));
+      wbdata = seen_index(SEEN_WBDATA, core, addr, start);
+      wback  = seen_index(SEEN_CORE_WBACK, core, addr, start);
+      if (wbdata >= 0) begin
+        expect_that(holds_value(addr, port_seen[wbdata].data, value), "WbData without the store");
+        expect_that(wback >= 0 && port_seen[wback].cycle > port_seen[wbdata].cycle, $sformatf(
+                    "delay %0d: no WbAck for the WbData of l1_%0d", delay, core));
+      end
+      forward = seen_index(SEEN_FORWARD, -1, addr, start);
+      if (wbdata >= 0 && wback >= 0 && forward >= 0 && data >= 0 &&
+          port_seen[forward].cycle <= port_seen[wback].cycle &&
+          port_seen[wbdata].cycle <= dut_sent_cycle[data]) begin
+        raced++;
+        snoop = seen_index(SEEN_SNOOP_INV, core, addr, port_seen[wbdata].cycle);
+        if (snoop >= 0 && port_seen[snoop].cycle < port_seen[wback].cycle) recalled++;
+      end
+
+      // the old owner reads the new value back
+      core_run(core, CMD_LOAD, addr);
+    end
+    $display("FwdGetX met a WbData in flight %0d times, %0d of them with a recall snoop", raced,
+             recalled);
+    expect_that(raced > 0, "no FwdGetX met a WbData in flight");
+  endtask
+
+  // Inv for a line whose FwdGetS was served from the buffer, before the PutM reaches the home
+  task automatic test_wb_inv_buffer();
+    power_on();
+    port_watch = 1;
+    for (int round = 0; round < NUM_BANKS; round++) begin
+      line_addr_t addr;
+      int filler;
+      addr = line_at(round, 100 + round, 'h800);
+      core_run(round, CMD_STORE, addr);
+      core_run(round, CMD_EVICT, addr);
+      wait_quiet();
+      hold_message(MSG_PUTM, DUT_NODE, addr, 0, 600, 1);
+      filler = 0;
+      while (count_sent(MSG_PUTM, addr, 0) == 0 && filler < 3 * NUM_WAYS) begin
+        core_run((round + 1 + filler) % NUM_CORES, CMD_LOAD, line_at(round, 100 + round,
+                                                                      'h801 + filler));
+        cycles(10);
+        filler++;
+      end
+      expect_that(count_sent(MSG_PUTM, addr, 0) == 1, "the dirty line was not evicted");
+
+      // cluster 1 reads it from the buffer, then cluster 2 writes it
+      remote_run(0, CMD_LOAD, addr);
+      expect_that(received_for(MSG_WBACK, addr) == 0 && count_sent(MSG_SHWB, addr, 0) == 1,
+                  "the FwdGetS was not served from the buffer");
+      remote_run(1, CMD_STORE, addr);
+      expect_that(received_for(MSG_INV, addr) == 1, $sformatf(
+                  "%0d Inv for %s", received_for(MSG_INV, addr), hex_addr(addr)));
+      expect_that(count_sent(MSG_INVACK, addr, 0) == 1, $sformatf(
+                  "no InvAck for %s, which the cluster keeps nowhere but the buffer", hex_addr(addr)));
+      // a hung line would only repeat itself in the later rounds
+      if (errors > 0) break;
+      wait_quiet();
+      core_run(round + 4, CMD_LOAD, addr);
+    end
+  endtask
+
+  // write-heavy random traffic over two overfull sets
+  task automatic test_wb_write_heavy();
+    int putm;
+    int wbdata;
+    int served;
+    int nacked;
+    pool.delete();
+    for (int i = 0; i < 20; i++) pool.push_back(line_at(1, 5, 'h40 + i));
+    for (int i = 0; i < 20; i++) pool.push_back(line_at(3, 9, 'h80 + i));
+    for (int i = 0; i < 8; i++) pool.push_back(line_at(i % NUM_BANKS, 30 + i, 'hC0 + i));
+    rc_issue_pct = 10;
+    power_on();
+    port_watch = 1;
+
+    // a PutM that reaches the home late lets forwards find its line in the buffer
+    hold_message(MSG_PUTM, DUT_NODE, '0, 1, 150, -1);
+    run_random(70);
+    read_back_pool();
+
+    // answers sent while the line was between its PutM and its WbAck
+    served = 0;
+    nacked = 0;
+    foreach (dut_sent[i]) begin
+      longint unsigned freed_at;
+      if (dut_sent[i].hdr.msg_type != MSG_PUTM) continue;
+      freed_at = cycle;
+      foreach (port_seen[k])
+      if (port_seen[k].kind == SEEN_WBACK && port_seen[k].cycle > dut_sent_cycle[i] &&
+            port_seen[k].addr == dut_sent[i].hdr.addr &&
+            port_seen[k].tag == dut_sent[i].hdr.tag) begin
+        freed_at = port_seen[k].cycle;
+        break;
+      end
+      for (int k = i + 1; k < dut_sent.size() && dut_sent_cycle[k] < freed_at; k++)
+      if (dut_sent[k].hdr.addr == dut_sent[i].hdr.addr) begin
+        if (dut_sent[k].hdr.msg_type inside {MSG_SHWB, MSG_SHACK, MSG_FWDACK}) served++;
+        if (dut_sent[k].hdr.msg_type == MSG_NACKSD) nacked++;
+      end
+    end
+    putm = count_sent(MSG_PUTM, '0, 1);
+    wbdata = seen_count(SEEN_WBDATA);
+    $display("write-back paths: %0d PutM, %0d WbData, %0d forwards served from the buffer", putm,
+             wbdata, served);
+    expect_that(putm > 0, "no PutM");
+    expect_that(wbdata > 0, "no WbData");
+    expect_that(served > 0, "no forward was served from the write-back buffer");
+    expect_that(nacked == 0, $sformatf("%0d NackSD for lines in the write-back buffer", nacked));
+    expect_that(received(MSG_WBACK) == putm, $sformatf(
+                "%0d WbAck for %0d PutM", received(MSG_WBACK), putm));
+  endtask
+
   initial begin
     string name;
     int value;
@@ -1654,6 +2205,11 @@ module bd_tb_tests
       "case_dir_bypass": test_case_dir_bypass();
       "case_snoop_result_in_p2": test_case_snoop_result_in_p2();
       "case_srsp_order": test_case_srsp_order();
+      "wb_l1_victim": test_wb_l1_victim();
+      "wb_full_buffer": test_wb_full_buffer();
+      "wb_fwd_l1_wb": test_wb_fwd_l1_wb();
+      "wb_write_heavy": test_wb_write_heavy();
+      "wb_inv_buffer": test_wb_inv_buffer();
       default: fail("tb", $sformatf("no test named '%s'", test_name));
     endcase
 

@@ -1,0 +1,5 @@
+-Irtl
+rtl/common/bd_fifo.sv
+rtl/common/bd_rr_arb.sv
+dv/tests/formal_sva_common/bd_common_sva.sv
+dv/tests/formal_sva_common/tb.sv

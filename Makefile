@@ -129,3 +129,30 @@ coverage:
 		--exclusions dv/coverage/exclusions.txt --out $(COVERAGE_BUILD) --min $(COVERAGE_MIN) \
 		--verilator-coverage $(VERILATOR_COVERAGE) || status=1; \
 	exit $$status
+
+# formal proofs: every task of every formal/*.sby, each in its own folder
+# sby reads the file lists relative to its working folder, so it runs in formal/
+FORMAL_BUILD := $(BUILD)/formal
+FORMAL_TIMEOUT ?= 300
+
+.PHONY: formal
+
+formal:
+	@mkdir -p $(FORMAL_BUILD); passed=0; failed=0; \
+	for job in formal/*.sby; do \
+		name=$$(basename $$job .sby); \
+		for task in $$(sby --dumptasks $$job); do \
+			start=$$(date +%s); \
+			(cd formal && timeout $(FORMAL_TIMEOUT) sby -f -d $(abspath $(FORMAL_BUILD))/$${name}_$$task \
+				$$name.sby $$task) > $(FORMAL_BUILD)/$${name}_$$task.log 2>&1; \
+			status=$$?; seconds=$$(( $$(date +%s) - start )); \
+			if [ $$status -eq 0 ] && grep -q 'DONE (PASS, rc=0)' $(FORMAL_BUILD)/$${name}_$$task.log; then \
+				passed=$$((passed + 1)); echo "PASS  $$name $$task $${seconds}s"; \
+			else \
+				failed=$$((failed + 1)); \
+				result=$$(grep -o 'DONE ([A-Z]*' $(FORMAL_BUILD)/$${name}_$$task.log | tail -n 1 | cut -c7-); \
+				echo "FAIL  $$name $$task $${seconds}s $${result:-exit $$status}"; \
+			fi; \
+		done; \
+	done; \
+	echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ]

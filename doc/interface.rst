@@ -484,7 +484,9 @@ rules, which the cluster depends on.
    transaction that had sent it data, is lost, so the home marks that line
    poisoned in memory. A forward to that cluster that is still unanswered
    counts as answered with NackSD, and its requester is served the poisoned
-   line. A ClusterReset with an epoch the home has already processed is
+   line with the state the forward would have granted (S for FwdGetS), unless
+   the requester's Unblock has already arrived, in which case the data it
+   received stands. A ClusterReset with an epoch the home has already processed is
    acknowledged and otherwise ignored.
 
 A cache reset therefore never lets another cluster read a stale value of a

@@ -96,8 +96,9 @@ on a line it adds the states reachable through these internal steps:
 
 - A waiting forward takes effect. FwdGetS on an E or M line needs no L1 to
   hold the line exclusive, FwdGetX and Inv need no L1 to hold it at all, so
-  the recall snoops and their responses come first. A forward that is illegal
-  for the state is dropped without an answer.
+  the recall snoops and their responses come first. An Inv for a line in the
+  write-back buffer owes InvAck and leaves the buffer entry in place. A
+  forward that is illegal for the state is dropped without an answer.
 - A clean line (S or E) that no L1 may hold, with no request at the home, is
   dropped silently.
 - A dirty line (M) that no L1 may hold, with no request at the home, becomes
@@ -163,7 +164,8 @@ Checks on outgoing messages
      - the tag of a received Data or GrantX, once
    * - fabric RSP FwdAck, ShAck, InvAck, NackSD and DAT ShWb
      - the tag of a received forward that has taken effect and owes this
-       answer, once. ShWb carries the line's value
+       answer, once. FwdAck, ShAck and ShWb only in a cycle after the
+       forward's Data was transferred. ShWb carries the line's value
    * - fabric DAT Data
      - to the requester in the forward's tag, for a forward that has taken
        effect and owes it, with grant S for FwdGetS, M for a dirty line and E
@@ -271,7 +273,9 @@ listed.
      - read miss, snoops, write-back, FwdGetS and Inv on one line. Nack and
        retry, Upg with GrantX, PutM and refill. A grant ahead of a waiting
        FwdGetX, a FwdGetX ahead of a GetS, NackSD after a silent drop. A
-       forward served from the write-back buffer. Two readers on one fill.
+       forward served from the write-back buffer. An Inv for a line in the
+       write-back buffer after a FwdGetS served from it, before and after
+       the PutM. Two readers on one fill.
        Corrupted and duplicated messages ignored, poison carried. GetX for
        an RdX on a shared line and for an Upg whose core lost its copy.
        Data with grant M or none to a GetS ignored. The epoch through 3 and
@@ -294,7 +298,9 @@ listed.
    * - forwards
      - NackSD or ShAck for a dirty line, grant M for a clean line, two
        answers, answer to a replay or to forwards that fail the checks,
-       InvAck to an illegal Inv, answer before the L1 recall
+       InvAck to an illegal Inv, answer before the L1 recall. FwdAck, ShAck
+       or ShWb before the Data, FwdAck in the same cycle as the Data, and
+       FwdAck from the write-back buffer before the Data
    * - ports
      - transfer during the sweep, wrong ClusterReset epoch, request before
        ClusterResetAck, payload changed while ready was low, input and

@@ -18,6 +18,7 @@ module bd_home_model
     int fwd_target;
     msg_type_e fwd_type;
     bit fwd_answered;
+    bit fwd_data;
     bit fwd_shared;
     logic [NUM_CLUSTERS-1:0] inv_wait;
     bit granted;
@@ -67,6 +68,7 @@ module bd_home_model
     txn.fwd_target = -1;
     txn.fwd_type = MSG_NONE;
     txn.fwd_answered = 0;
+    txn.fwd_data = 0;
     txn.fwd_shared = 0;
     txn.inv_wait = '0;
     txn.granted = 0;
@@ -127,6 +129,14 @@ module bd_home_model
     fabric_send(msg);
     entry.txn.granted = 1;
     entry.txn.grant   = grant;
+  endfunction
+
+  // the line's data was lost with a reset cluster
+  function automatic void poison_lost(ref home_line_t entry, input line_addr_t addr);
+    entry.poison = 1;
+    reset_poisoned[addr] = 1;
+    home_reset_poisoned++;
+    note("home", $sformatf("%s poisoned by a cluster reset", hex_addr(addr)));
   endfunction
 
   // forwards are numbered per destination and held while the window is full
@@ -321,10 +331,12 @@ module bd_home_model
           return;
         end
         entry.txn.fwd_answered = 1;
+        entry.txn.fwd_data = msg.hdr.msg_type != MSG_NACKSD;
         case (msg.hdr.msg_type)
           MSG_SHWB: begin
             entry.data = msg.data;
             entry.poison = msg.poison;
+            if (!msg.poison && reset_poisoned.exists(addr)) reset_poisoned.delete(addr);
             entry.txn.fwd_shared = 1;
           end
           MSG_SHACK: entry.txn.fwd_shared = 1;
@@ -335,6 +347,8 @@ module bd_home_model
           end
           default:   ;
         endcase
+        // the owner sent its Data to a requester that has since been reset
+        if (entry.txn.fwd_data && entry.txn.requester_gone) poison_lost(entry, addr);
       end
     endcase
     try_close(entry, addr);
@@ -365,7 +379,7 @@ module bd_home_model
     last_putm[cluster][slot] = {msg.hdr.tag.gen, msg.hdr.tag.attempt};
     send(MSG_WBACK, cluster, addr, msg.hdr.tag);
     entry = line_of(addr);
-    if (entry.owner == cluster) begin
+    if (entry.owner == cluster && !(entry.txn.busy && entry.txn.putm_from_requester)) begin
       entry.data   = msg.data;
       entry.poison = msg.poison;
       entry.owner  = -1;
@@ -374,7 +388,12 @@ module bd_home_model
       entry.poison = msg.poison;
       entry.txn.putm_from_requester = 1;
       home_putm_from_requester++;
-    end else home_stale_putm++;
+    end else begin
+      home_stale_putm++;
+      lines[addr] = entry;
+      return;
+    end
+    if (!msg.poison && reset_poisoned.exists(addr)) reset_poisoned.delete(addr);
     lines[addr] = entry;
   endfunction
 
@@ -400,6 +419,15 @@ module bd_home_model
         home_line_t entry;
         entry = lines[addr];
         entry.sharers[cluster] = 0;
+
+        // lines whose only good copy was in the reset cluster
+        if (entry.owner == cluster &&
+            !(entry.txn.busy && entry.txn.fwd_target == cluster && entry.txn.fwd_answered))
+          poison_lost(entry, addr);
+        else if (entry.txn.busy && entry.txn.requester == cluster && !entry.txn.requester_gone &&
+                 (entry.txn.granted || entry.txn.fwd_data))
+          poison_lost(entry, addr);
+
         if (entry.owner == cluster) entry.owner = -1;
         if (entry.reserved && entry.reserve_cluster == cluster) entry.reserved = 0;
         if (entry.txn.busy) begin
@@ -407,7 +435,10 @@ module bd_home_model
           // the reset owner answers nothing now: its data is lost and memory serves
           if (entry.txn.fwd_target == cluster && !entry.txn.fwd_answered) begin
             entry.txn.fwd_answered = 1;
-            if (!entry.txn.requester_gone && !entry.txn.granted)
+            // An Unblock already taken means the owner's Data got there before its reset, and
+            // the answer to the home was lost. The requester keeps what that Data granted.
+            if (entry.txn.unblocked) entry.txn.fwd_data = 1;
+            else if (!entry.txn.requester_gone && !entry.txn.granted)
               send_data(entry, addr, entry.txn.kind == MSG_GETS ? GRANT_E : GRANT_M);
           end
           if (entry.txn.inv_wait[cluster]) begin

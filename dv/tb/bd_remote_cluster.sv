@@ -200,9 +200,8 @@ module bd_remote_cluster
     if (msg.hdr.dst_epoch != '0) fail(NAME, $sformatf("forward with epoch: %s", msg_text(msg)));
     case (msg.hdr.msg_type)
       MSG_INV: begin
-        if (from_wb || state inside {CL_E, CL_M}) begin
-          fail(NAME, $sformatf(
-               "Inv for a line held %s%s", state.name(), from_wb ? " in the buffer" : ""));
+        if (!from_wb && state inside {CL_E, CL_M}) begin
+          fail(NAME, $sformatf("Inv for a line held %s", state.name()));
           return;
         end
         if (state == CL_S) change_state(addr, CL_I);

@@ -98,6 +98,9 @@ package bd_tb_pkg;
   bit lost[line_addr_t];
   longint unsigned loads_checked = 0;
 
+  // lines the home poisoned when a cluster reset lost their data, until the next store
+  bit reset_poisoned[line_addr_t];
+
   function automatic longint unsigned latest_value(line_addr_t addr);
     return latest.exists(addr) ? latest[addr] : 0;
   endfunction
@@ -294,6 +297,7 @@ package bd_tb_pkg;
   int home_faults_dropped = 0;
   int home_faults_taken = 0;
   int home_duplicate_resets = 0;
+  int home_reset_poisoned = 0;
 
   // home lines that a test follows, refreshed every cycle
   line_addr_t watch_lines[$];
@@ -343,6 +347,7 @@ package bd_tb_pkg;
       store_count++;
       latest[addr] = store_count;
       if (lost.exists(addr)) lost.delete(addr);
+      if (reset_poisoned.exists(addr)) reset_poisoned.delete(addr);
       return make_line(addr, store_count);
     endfunction
 
@@ -564,7 +569,8 @@ package bd_tb_pkg;
           fail("dut out", $sformatf("epoch %0d, current %0d: %s", msg.hdr.tag.epoch, dut_epoch, text
                ));
       end
-      if (msg.poison && !poison_ok) fail("dut out", $sformatf("poisoned line: %s", text));
+      if (msg.poison && !poison_ok && !reset_poisoned.exists(msg.hdr.addr))
+        fail("dut out", $sformatf("poisoned line: %s", text));
       return 1;
     endfunction
 
@@ -586,7 +592,7 @@ package bd_tb_pkg;
   function automatic void poison_check(line_addr_t addr, line_t line, logic [BEATS-1:0] poison,
                                        string who);
     line_t expected;
-    if (!poison_ok) begin
+    if (!poison_ok && !reset_poisoned.exists(addr)) begin
       fail(who, $sformatf("%s: poisoned data, beats %b", hex_addr(addr), poison));
       return;
     end

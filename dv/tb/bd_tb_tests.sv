@@ -2216,8 +2216,8 @@ module bd_tb_tests
     wait_quiet();
     if (!(test_name inside {"faults", "grant_none", "reset_cache", "ecc", "review_d", "case_replayed_forward"}))
       expect_no_errors_logged();
-    $display("home: %0d Nacks, %0d stale PutM, %0d messages dropped", home_nacks, home_stale_putm,
-             home_dropped);
+    $display("home: %0d Nacks, %0d stale PutM, %0d messages dropped, %0d lines poisoned by resets",
+             home_nacks, home_stale_putm, home_dropped, home_reset_poisoned);
     $display("loads checked %0d, stores %0d, responses %0d, write-backs %0d, max latency %0d",
              loads_checked, store_count, responses_delivered, wback_delivered, max_req_latency);
     if (errors == 0) $display("TEST PASSED: %s seed %0d, %0d cycles", test_name, seed, cycle);

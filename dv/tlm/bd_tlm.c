@@ -56,6 +56,7 @@ typedef struct {
 enum { FS_PENDING = 1, FS_COMMIT = 2 };
 typedef struct {
   uint32_t fid;
+  uint32_t data_cycle;
   uint8_t status;
   uint8_t home;
   uint8_t data;
@@ -464,7 +465,13 @@ static int commit(cfg_t *c, int s) {
       slot_remove(c, s);
       return 1;
     case M_INV:
-      if (wb || c->cl == CL_E || c->cl == CL_M) {
+      if (wb) {
+        sl->status = FS_COMMIT;
+        sl->home = M_INVACK;
+        set_invalid(c);
+        return 1;
+      }
+      if (c->cl == CL_E || c->cl == CL_M) {
         slot_remove(c, s);
         return 1;
       }
@@ -663,6 +670,15 @@ static int cfg_legal(const line_t *l, const cfg_t *c, const ev_t *e, char *why, 
           snprintf(why, n, "%s for the %s", msg_name(sl->home), msg_name(fwds[sl->fid].type));
           continue;
         }
+        if (sl->data) {
+          snprintf(why, n, "Data to the requester before the %s", msg_name(e->type));
+          continue;
+        }
+        if (sl->data_cycle == (uint32_t)now) {
+          snprintf(why, n, "Data to the requester in an earlier cycle than the %s",
+                   msg_name(e->type));
+          continue;
+        }
         if (e->type == M_SHWB) {
           char d[160];
           if (sl->poison && !e->poison) {
@@ -760,10 +776,12 @@ static void cfg_apply(cfg_t *c, const ev_t *e) {
         if (sl->status != FS_COMMIT || !fid_matches(e, sl->fid)) continue;
         if (e->kind == EV_FWD_HOME && sl->home != e->type) continue;
         if (e->kind == EV_FWD_DATA && (!sl->data || sl->grant != e->grant)) continue;
-        if (e->kind == EV_FWD_HOME)
+        if (e->kind == EV_FWD_HOME) {
           sl->home = 0;
-        else
+        } else {
           sl->data = 0;
+          sl->data_cycle = (uint32_t)now;
+        }
         if (!sl->home && !sl->data) slot_remove(c, s);
         break;
       }

@@ -216,6 +216,18 @@ module tb;
     fab_rsp_out_valid = 1'b0;
   endtask
 
+  // a Data and an RSP message transferred in the same cycle
+  task automatic fab_out_pair(input fab_hdr_t data_hdr, input line_t data, input fab_hdr_t rsp_hdr);
+    @(negedge clk);
+    fab_dat_out_valid = 1'b1;
+    fab_dat_out_msg   = {data_hdr, data, 1'b0, crc_dat(data_hdr, data, 1'b0)};
+    fab_rsp_out_valid = 1'b1;
+    fab_rsp_out_msg   = {rsp_hdr, crc_hdr(rsp_hdr)};
+    @(negedge clk);
+    fab_dat_out_valid = 1'b0;
+    fab_rsp_out_valid = 1'b0;
+  endtask
+
   task automatic fab_in(input fab_hdr_t h, input line_t data = '0, input logic poison = 1'b0,
                         input logic bad_crc = 1'b0);
     vnet_e vnet;
@@ -330,8 +342,8 @@ module tb;
     core_srsp(2, SRSP_WBDATA, 0, 0, LA, value(3));
     wback_rsp(2, LA);
     forward(MSG_FWDGETS, LA, 0);
-    fab_out(out_hdr(MSG_SHWB, LA, their_tag(9)), value(3));
     fab_out(out_hdr(MSG_DATA, LA, their_tag(9), GRANT_S), value(3));
+    fab_out(out_hdr(MSG_SHWB, LA, their_tag(9)), value(3));
     core_req(3, REQ_RDS, 2, LA);
     data_rsp(3, RSP_DATAS, 2, LA, value(3));
     grant_ack(3, 2, LA);
@@ -379,8 +391,8 @@ module tb;
     l2_snp(1, SNP_INV, LA, 65);
     core_srsp(0, SRSP_SNPACK, 0, 64, LA);
     core_srsp(1, SRSP_SNPACK, 0, 65, LA);
-    fab_out(out_hdr(MSG_FWDACK, LA, their_tag(9)));
     fab_out(out_hdr(MSG_DATA, LA, their_tag(9), GRANT_E), value(7));
+    fab_out(out_hdr(MSG_FWDACK, LA, their_tag(9)));
     expect_count("a grant that overtakes a waiting FwdGetX", 0);
 
     fill(0, 1, REQ_RDS, LB, GRANT_E, value(8));
@@ -442,6 +454,34 @@ module tb;
     fab_out(out_hdr(MSG_DATA, LC, their_tag(14), GRANT_E), value(13), 1'b1);
     fab_out(out_hdr(MSG_FWDACK, LC, their_tag(14)));
     expect_count("corrupted and duplicated messages ignored, poison carried", 0);
+  endtask
+
+  task automatic legal_wbb_inv();
+    reset(1'b0);
+    fill(0, 0, REQ_RDX, LA, GRANT_M, value(20));
+    l2_snp(0, SNP_INV, LA, 22);
+    core_srsp(0, SRSP_SNPACKDATA, 0, 22, LA, value(21));
+    fab_out(out_hdr(MSG_PUTM, LA, own_tag(6, 0)), value(21));
+    forward(MSG_FWDGETS, LA, 0);
+    fab_out(out_hdr(MSG_DATA, LA, their_tag(9), GRANT_S), value(21));
+    fab_out(out_hdr(MSG_SHWB, LA, their_tag(9)), value(21));
+    forward(MSG_INV, LA, 1, 10);
+    fab_out(out_hdr(MSG_INVACK, LA, their_tag(10)));
+    fab_in(home_hdr(MSG_WBACK, LA, own_tag(6, 0)));
+    fill(1, 0, REQ_RDS, LA, GRANT_E, value(22), 1);
+    expect_count("Inv for a line in the write-back buffer after a FwdGetS served from it", 0);
+
+    fill(2, 0, REQ_RDX, LB, GRANT_M, value(23));
+    l2_snp(2, SNP_INV, LB, 23);
+    core_srsp(2, SRSP_SNPACKDATA, 0, 23, LB, value(24));
+    forward(MSG_FWDGETS, LB, 2, 11);
+    fab_out(out_hdr(MSG_DATA, LB, their_tag(11), GRANT_S), value(24));
+    fab_out(out_hdr(MSG_SHWB, LB, their_tag(11)), value(24));
+    forward(MSG_INV, LB, 3, 12);
+    fab_out(out_hdr(MSG_INVACK, LB, their_tag(12)));
+    fab_out(out_hdr(MSG_PUTM, LB, own_tag(7, 0)), value(24));
+    fab_in(home_hdr(MSG_WBACK, LB, own_tag(7, 0)));
+    expect_count("Inv answered from the write-back buffer before the PutM", 0);
   endtask
 
   task automatic legal_shared_ownership();
@@ -719,6 +759,52 @@ module tb;
     forward(MSG_FWDGETX, LA, 0);
     fab_out(out_hdr(MSG_DATA, LA, their_tag(9), GRANT_E), value(1));
     expect_count("forward answered before its L1 recall", 1);
+
+    reset(1'b0);
+    fill(0, 0, REQ_RDS, LA, GRANT_E, value(1));
+    l2_snp(0, SNP_INV, LA, 6);
+    core_srsp(0, SRSP_SNPACK, 0, 6, LA);
+    forward(MSG_FWDGETX, LA, 0);
+    fab_out(out_hdr(MSG_FWDACK, LA, their_tag(9)));
+    fab_out(out_hdr(MSG_DATA, LA, their_tag(9), GRANT_E), value(1));
+    expect_count("FwdAck before the Data to the requester", 1);
+
+    reset(1'b0);
+    fill(0, 0, REQ_RDS, LA, GRANT_E, value(1));
+    l2_snp(0, SNP_SHARED, LA, 6);
+    core_srsp(0, SRSP_SNPACK, 0, 6, LA);
+    forward(MSG_FWDGETS, LA, 0);
+    fab_out(out_hdr(MSG_SHACK, LA, their_tag(9)));
+    fab_out(out_hdr(MSG_DATA, LA, their_tag(9), GRANT_S), value(1));
+    expect_count("ShAck before the Data to the requester", 1);
+
+    reset(1'b0);
+    fill(0, 0, REQ_RDX, LA, GRANT_M, value(1));
+    l2_snp(0, SNP_SHARED, LA, 6);
+    core_srsp(0, SRSP_SNPACKDATA, 0, 6, LA, value(2));
+    forward(MSG_FWDGETS, LA, 0);
+    fab_out(out_hdr(MSG_SHWB, LA, their_tag(9)), value(2));
+    fab_out(out_hdr(MSG_DATA, LA, their_tag(9), GRANT_S), value(2));
+    expect_count("ShWb before the Data to the requester", 1);
+
+    reset(1'b0);
+    fill(0, 0, REQ_RDS, LA, GRANT_E, value(1));
+    l2_snp(0, SNP_INV, LA, 6);
+    core_srsp(0, SRSP_SNPACK, 0, 6, LA);
+    forward(MSG_FWDGETX, LA, 0);
+    fab_out_pair(out_hdr(MSG_DATA, LA, their_tag(9), GRANT_E), value(1),
+                 out_hdr(MSG_FWDACK, LA, their_tag(9)));
+    expect_count("FwdAck in the cycle of its Data", 1);
+
+    reset(1'b0);
+    fill(0, 0, REQ_RDX, LA, GRANT_M, value(1));
+    l2_snp(0, SNP_INV, LA, 6);
+    core_srsp(0, SRSP_SNPACKDATA, 0, 6, LA, value(2));
+    forward(MSG_FWDGETX, LA, 0);
+    fab_out(out_hdr(MSG_FWDACK, LA, their_tag(9)));
+    fab_out(out_hdr(MSG_DATA, LA, their_tag(9), GRANT_M), value(2));
+    fab_out(out_hdr(MSG_PUTM, LA, own_tag(2)), value(2));
+    expect_count("FwdAck from the write-back buffer before its Data", 1);
   endtask
 
   task automatic bad_ports();
@@ -916,6 +1002,7 @@ module tb;
     legal_upgrade_evict();
     legal_forward_orders();
     legal_wbb_forward();
+    legal_wbb_inv();
     legal_shared_ownership();
     bad_grants();
     bad_snoops();

@@ -245,3 +245,34 @@ went through the same review.
      - minor
      - Ready and valid of every port are gated with ``rst_n``.
      - ``top_reset_cache``, ``top_review_d``
+   * - DR-28
+     - After a FwdGetS is served from the write-back buffer the home lists the
+       cluster as a sharer and may send Inv while the line is still in the
+       buffer. The Inv was judged illegal and left unanswered, and the home's
+       transaction never ended.
+     - serious
+     - Inv for a line in the write-back buffer is legal and answered with
+       InvAck. The entry stays until its WbAck.
+     - ``top_wb_inv_buffer``, ``top_wb_write_heavy``
+   * - DR-29
+     - The owner sends FwdAck and then takes a cache reset before its Data to
+       the requester leaves. The home has its answer and waits for an Unblock
+       that never comes.
+     - serious
+     - The Data to the requester leaves before the answer to the home.
+     - ``top_reset_cache``
+   * - DR-30
+     - The requester's PutM reaches the home while its transaction is open,
+       and the old owner's delayed PutM then overwrites it.
+     - serious
+     - The old owner's PutM is stale once the requester's PutM has arrived
+       (home rule 4).
+     - Murphi ``msg_level``; no directed top-level test yet
+   * - DR-31
+     - A request sent before a cache reset reaches the home after it, and a
+       forward moves another cluster's dirty line to the reset cluster, which
+       drops it as stale. A cluster that was never reset loses a store.
+     - serious
+     - The home poisons every line whose data may have been lost to a cache
+       reset, so readers see poison and never a stale value (home rule 9).
+     - Murphi ``msg_level_reset``, ``top_reset_cache``

@@ -275,7 +275,10 @@ module bd_fwd
   // pass offers, one at a time, the line loaded from the store a cycle before
   logic [NUM_BANKS-1:0] bank_busy_q;
   logic [NUM_BANKS-1:0] bank_data_q;
-  logic [NUM_FWD-1:0] offer_vec;
+  logic [NUM_BANKS-1:0] bank_open;
+  logic [NUM_BANKS-1:0] bank_want;
+  logic [FWD_W-1:0] bank_pick[NUM_BANKS];
+  bank_t offer_bank;
   logic [FWD_W-1:0] offer_pick;
   logic offer_any;
   logic off_load;
@@ -288,32 +291,54 @@ module bd_fwd
   line_t off_data_q;
   logic off_poison_q;
 
-  always_comb begin
-    for (int f = 0; f < NUM_FWD; f++) begin
-      bank_t fb;
-      fb = addr_bank(addr_q[f]);
-      offer_vec[f] = (st_q[f] == F_PASS || st_q[f] == F_DONE) && !bank_busy_q[fb] &&
-          !bank_data_q[fb] && !stg_q[fb];
+  // Entries are picked round-robin within their bank, then banks round-robin among the
+  // open ones. A single pointer over all entries starves an entry whose bank was just
+  // offered, because the rest of that bank's entries are skipped on every pass.
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_offer
+    logic [NUM_FWD-1:0] want;
+
+    always_comb begin
+      for (int f = 0; f < NUM_FWD; f++)
+      want[f] = (st_q[f] == F_PASS || st_q[f] == F_DONE) && addr_bank(addr_q[f]) == BANK_W'(b);
     end
+
+    bd_rr_arb #(
+        .N(NUM_FWD)
+    ) u_entry_arb (
+        .clk(clk),
+        .rst_n(rst_n),
+        .req(want),
+        .advance(off_load && offer_bank == BANK_W'(b)),
+        // verilator lint_off PINCONNECTEMPTY
+        // the index is enough, the one-hot grant is not used
+        .gnt(),
+        // verilator lint_on PINCONNECTEMPTY
+        .gnt_idx(bank_pick[b]),
+        .gnt_valid(bank_want[b])
+    );
   end
 
+  assign bank_open = ~bank_busy_q & ~bank_data_q & ~stg_q;
+
   bd_rr_arb #(
-      .N(NUM_FWD)
+      .N(NUM_BANKS)
   ) u_offer_arb (
       .clk(clk),
       .rst_n(rst_n),
-      .req(offer_vec),
+      .req(bank_want & bank_open),
       .advance(off_load),
       // verilator lint_off PINCONNECTEMPTY
       // the index is enough, the one-hot grant is not used
       .gnt(),
       // verilator lint_on PINCONNECTEMPTY
-      .gnt_idx(offer_pick),
+      .gnt_idx(offer_bank),
       .gnt_valid(offer_any)
   );
 
-  assign off_load = offer_any && !off_valid_q;
-  assign off_bank = addr_bank(addr_q[off_f_q]);
+  assign offer_pick = bank_pick[offer_bank];
+
+  assign off_load   = offer_any && !off_valid_q;
+  assign off_bank   = addr_bank(addr_q[off_f_q]);
 
   always_comb begin
     pass_out = '0;
@@ -402,7 +427,9 @@ module bd_fwd
   logic rsp_fire;
 
   always_comb begin
-    for (int f = 0; f < NUM_FWD; f++) rsp_vec[f] = (st_q[f] == F_SEND) && need_rsp_q[f];
+    // the answer to the home goes only after the data to the requester
+    for (int f = 0; f < NUM_FWD; f++)
+    rsp_vec[f] = (st_q[f] == F_SEND) && need_rsp_q[f] && !need_data_q[f];
   end
 
   bd_rr_arb #(

@@ -74,6 +74,7 @@ module bd_fab_out
 
   // rsp vnet: rac, forward handler, reset control
   logic [NUM_RSP_SRC-1:0] rsp_cand;
+  logic fwd_dat_empty;
   logic [NUM_RSP_SRC-1:0] rsp_gnt;
   logic [1:0] rsp_gnt_idx;
   logic rsp_gnt_valid;
@@ -81,7 +82,10 @@ module bd_fab_out
   fab_hdr_t rsp_hdr;
   fab_msg_t rsp_msg;
 
-  assign rsp_cand = {ctl_rsp.valid, fwd_rsp.valid, rac_rsp.valid};
+  // A forward's answer to the home waits until the forward handler's DAT messages have left
+  // the port, so a cache reset can never drop the data after the home has its answer. Only
+  // the handler's own messages are waited for, because write-backs can keep the buffer busy.
+  assign rsp_cand = {ctl_rsp.valid, fwd_rsp.valid && fwd_dat_empty, rac_rsp.valid};
   assign rac_rsp.ready = rsp_gnt[0] && rsp_in_ready;
   assign fwd_rsp.ready = rsp_gnt[1] && rsp_in_ready;
   assign ctl_rsp.ready = rsp_gnt[2] && rsp_in_ready;
@@ -136,6 +140,11 @@ module bd_fab_out
   line_t dat_data;
   logic dat_poison;
   fab_dat_t dat_msg;
+  logic [FAB_DAT_W:0] dat_buf_out;
+  logic dat_out_fwd;
+  logic fwd_dat_push;
+  logic fwd_dat_pop;
+  logic [1:0] fwd_dat_count_q;
 
   assign dat_cand = {wbb_dat.valid, fwd_dat.valid};
   assign fwd_dat.ready = dat_gnt[0] && dat_in_ready;
@@ -165,22 +174,36 @@ module bd_fab_out
       .gnt_valid(dat_gnt_valid)
   );
 
+  // each entry is marked with its source
   bd_fifo #(
-      .WIDTH(FAB_DAT_W),
+      .WIDTH(FAB_DAT_W + 1),
       .DEPTH(2)
   ) u_dat_buf (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(dat_gnt_valid),
       .in_ready(dat_in_ready),
-      .in_data(dat_msg),
+      .in_data({!dat_gnt_idx, dat_msg}),
       .out_valid(fab_dat_out_valid),
       .out_ready(fab_dat_out_ready),
-      .out_data(fab_dat_out_msg),
+      .out_data(dat_buf_out),
       // verilator lint_off PINCONNECTEMPTY
       // the fill level is not needed, in_ready says enough
       .count()
       // verilator lint_on PINCONNECTEMPTY
   );
+
+  assign {dat_out_fwd, fab_dat_out_msg} = dat_buf_out;
+
+  // forward handler messages in the buffer
+  assign fwd_dat_push = fwd_dat.valid && fwd_dat.ready;
+  assign fwd_dat_pop = fab_dat_out_valid && fab_dat_out_ready && dat_out_fwd;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) fwd_dat_count_q <= '0;
+    else fwd_dat_count_q <= fwd_dat_count_q + 2'(fwd_dat_push) - 2'(fwd_dat_pop);
+  end
+
+  assign fwd_dat_empty = fwd_dat_count_q == '0;
 
 endmodule

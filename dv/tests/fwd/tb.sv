@@ -97,6 +97,7 @@ module tb;
   scen_t scen[line_addr_t];
   line_t wbb_line[NUM_WBB];
   logic wbb_poison[NUM_WBB];
+  bit wbb_held[NUM_WBB];
   int last_evt_cyc[line_addr_t];
   int pass_ready_pct = 90;
   int snp_ready_pct = 80;
@@ -362,6 +363,11 @@ module tb;
         S_NOT_HELD: e.fwd_result = FWDR_NOT_HELD;
         S_ILLEGAL:  e.fwd_result = FWDR_ILLEGAL;
         S_WBB: begin
+          // A buffer entry holds one line, so an entry whose line another forward has not read
+          // yet is skipped.
+          for (int i = 0; i < NUM_WBB && wbb_held[s.wbb]; i++) s.wbb = s.wbb + 1'b1;
+          if (wbb_held[s.wbb]) fail("no free write-back buffer entry");
+          wbb_held[s.wbb] = 1'b1;
           e.fwd_result = FWDR_WBB;
           e.wbb = s.wbb;
           wbb_line[s.wbb] = s.data;
@@ -426,6 +432,7 @@ module tb;
         wbb_rd.rsp_valid <= 1'b1;
         wbb_rd.data <= wbb_line[wbb_idx_q];
         wbb_rd.poison <= wbb_poison[wbb_idx_q];
+        wbb_held[wbb_idx_q] = 1'b0;
         wbb_due = -1;
       end
       if (wbb_rd.req) begin
@@ -533,6 +540,13 @@ module tb;
       fail($sformatf("answer type %0d for line %h not expected", h.msg_type, h.addr));
       return;
     end
+    // the Data to the requester leaves before any other answer for the line
+    if (h.msg_type != MSG_DATA) begin
+      foreach (exp_out[h.addr][i]) begin
+        if (exp_out[h.addr][i].msg_type == MSG_DATA)
+          fail($sformatf("answer type %0d for %h ahead of its Data", h.msg_type, h.addr));
+      end
+    end
     begin
       exp_msg_t m;
       scen_t s;
@@ -637,6 +651,7 @@ module tb;
     fwd_q.delete();
     wait_cycles(3);
     for (int b = 0; b < NUM_BANKS; b++) bank_jobs[b].delete();
+    for (int w = 0; w < NUM_WBB; w++) wbb_held[w] = 1'b0;
     scen.delete();
     exp_out.delete();
     live_addrs.delete();

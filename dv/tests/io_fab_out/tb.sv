@@ -143,6 +143,10 @@ module tb;
   int sent[NUM_SRC];
   int received;
   int max_wait;
+  int fwd_dat_taken;
+  int fwd_dat_left;
+  int fwd_rsp_marks[$];
+  int fwd_held;
   int phase;
   logic generate_on;
 
@@ -197,7 +201,8 @@ module tb;
       0: return 1'b1;
       1: return 1'($urandom_range(0, 1));
       2: return ($urandom_range(0, 39) == 0);
-      default: return (port == 1) ? 1'b0 : 1'b1;
+      3: return (port == 1) ? 1'b0 : 1'b1;
+      default: return (port == 2) ? ($urandom_range(0, 15) == 0) : 1'b1;
     endcase
   endfunction
 
@@ -205,13 +210,28 @@ module tb;
     fab_msg_t rmsg;
     fab_dat_t dmsg;
     logic [NUM_SRC-1:0] took;
+    int fwd_dat_inside;
 
     @(negedge clk);
     took = src_valid & src_ready;
+    fwd_dat_inside = expect_q[4].size();
+
+    // A forward's answer to the home enters only while no DAT message of the forward handler
+    // is inside, and leaves only after every such message taken before it.
+    if (took[2]) begin
+      if (fwd_dat_inside != 0)
+        $fatal(1, "forward answer taken with %0d forward DAT messages inside", fwd_dat_inside);
+      fwd_rsp_marks.push_back(fwd_dat_taken);
+    end
+    fwd_dat_taken += int'(took[4]);
 
     // fairness: a waiting source sees at most the other sources of its vnet go first
     for (int s = 0; s < NUM_SRC; s++) begin
-      if (src_valid[s] && !src_ready[s]) begin
+      // the forward answer may be held while forward DAT is inside, and counts from the drain
+      if (s == 2 && src_valid[s] && !src_ready[s] && fwd_dat_inside != 0) begin
+        if (took[1] || took[3]) fwd_held++;
+        wait_count[s] = 0;
+      end else if (src_valid[s] && !src_ready[s]) begin
         for (int o = 0; o < NUM_SRC; o++) begin
           if (o != s && took[o] && src_vnet_port(o) == src_vnet_port(s)) wait_count[s]++;
         end
@@ -238,10 +258,22 @@ module tb;
     end
     if (out_valid[1] && out_ready[1]) begin
       rmsg = fab_msg_t'(rsp_msg);
+      if (rmsg.hdr.seq[15:13] == 3'd2) begin
+        int mark;
+        if (fwd_rsp_marks.size() == 0) $fatal(1, "forward answer left without entering");
+        mark = fwd_rsp_marks.pop_front();
+        if (fwd_dat_left < mark)
+          $fatal(
+              1,
+              "forward answer left with %0d earlier forward DAT messages inside",
+              mark - fwd_dat_left
+          );
+      end
       check_output(1, rmsg.hdr, '0, 1'b0, rmsg.crc);
     end
     if (out_valid[2] && out_ready[2]) begin
       dmsg = fab_dat_t'(dat_msg);
+      if (dmsg.hdr.seq[15:13] == 3'd4) fwd_dat_left++;
       check_output(2, dmsg.hdr, dmsg.data, dmsg.poison, dmsg.crc);
     end
 
@@ -261,6 +293,9 @@ module tb;
       expect_q[s].delete();
       wait_count[s] = 0;
     end
+    fwd_rsp_marks.delete();
+    fwd_dat_taken = 0;
+    fwd_dat_left  = 0;
     repeat (cycles) @(posedge clk);
     #1;
     rst_n = 1'b1;
@@ -270,6 +305,7 @@ module tb;
     crc_self_test();
     received = 0;
     max_wait = 0;
+    fwd_held = 0;
     generate_on = 1'b1;
     phase = 0;
     out_ready = '1;
@@ -285,7 +321,7 @@ module tb;
     // every source at once: first cycle after reset, then each ready pattern
     for (int s = 0; s < NUM_SRC; s++) new_message(s);
     for (int i = 0; i < CYCLES; i++) begin
-      phase = (i / 500) % 4;
+      phase = (i / 500) % 5;
       cycle();
       if (i == CYCLES / 2) begin
         do_reset(3);
@@ -303,7 +339,9 @@ module tb;
       if (sent[s] < 200) $fatal(1, "source %0d sent only %0d messages", s, sent[s]);
     end
     if (max_wait != 2) $fatal(1, "three-way contention never seen (max wait %0d)", max_wait);
-    $display("PASS io_fab_out: %0d messages checked, longest wait %0d", received, max_wait);
+    if (fwd_held == 0) $fatal(1, "forward answer never held behind DAT");
+    $display("PASS io_fab_out: %0d messages checked, longest wait %0d, forward answer held %0d",
+             received, max_wait, fwd_held);
     $finish;
   end
 

@@ -2159,6 +2159,132 @@ module bd_tb_tests
                 "%0d WbAck for %0d PutM", received(MSG_WBACK), putm));
   endtask
 
+  // a PutM from the owner of record reaches the home after the requester's own PutM
+  task automatic test_review_putm_race();
+    line_addr_t addr;
+    longint unsigned old_value;
+    longint unsigned new_value;
+    int held;
+    int stale;
+    int from_requester;
+    int index;
+    power_on();
+
+    // the cluster is the old owner and its PutM is held
+    addr = line_at(1, 26, 'hA40);
+    void'(watch(addr));
+    core_run(0, CMD_STORE, addr);
+    core_run(0, CMD_EVICT, addr);
+    wait_quiet();
+    old_value = latest_value(addr);
+    held = messages_held;
+    hold_message(MSG_PUTM, DUT_NODE, addr, 0, HOLD_FOREVER, 1);
+    hold_message(MSG_UNBLOCK, 1, addr, 0, HOLD_FOREVER, 1);
+    for (int i = 0; i < 2 * NUM_WAYS; i++)
+      core_do(i % NUM_CORES, CMD_LOAD, line_at(1, 26, 'hA41 + i));
+    wait_for_sent(MSG_PUTM, addr, 1, 2500);
+    wait_cores();
+    index = sent_index(MSG_PUTM, addr, 0);
+    if (index >= 0)
+      expect_that(holds_value(addr, dut_sent[index].data, old_value), $sformatf(
+                  "PutM of %s does not carry store %0d", hex_addr(addr), old_value));
+
+    // cluster 1 takes the line from the write-back buffer, stores and writes it back
+    remote_run(0, CMD_STORE, addr);
+    wait_for_sent(MSG_FWDACK, addr, 1, 500);
+    expect_that(received_for(MSG_FWDGETX, addr) == 1 && count_sent(MSG_NACKSD, addr, 0) == 0,
+                "the FwdGetX was not served from the write-back buffer");
+    index = sent_index(MSG_DATA, addr, 0);
+    expect_that(index >= 0, "no Data for cluster 1");
+    if (index >= 0)
+      expect_that(dut_sent[index].hdr.dst == node_t'(1) && dut_sent[index].hdr.grant == GRANT_M &&
+                      holds_value(addr, dut_sent[index].data, old_value), $sformatf(
+                  "%s, expected grant M and store %0d", msg_text(dut_sent[index]), old_value));
+    expect_that(messages_held == held + 2, "the PutM and cluster 1's Unblock were not both held");
+    from_requester = home_putm_from_requester;
+    remote_do(0, CMD_EVICT, addr);
+    for (int waited = 0; waited < 500 && home_putm_from_requester == from_requester; waited++)
+      @(posedge clk);
+    expect_that(home_putm_from_requester == from_requester + 1,
+                "cluster 1's PutM did not reach the home before its Unblock");
+
+    // the old PutM arrives second, then the Unblock
+    stale = home_stale_putm;
+    expect_that(release_held(MSG_PUTM, HOME_NODE, addr, 0) == 1, "the cluster's PutM was not held");
+    for (int waited = 0; waited < 500 && received_for(MSG_WBACK, addr) == 0; waited++)
+      @(posedge clk);
+    expect_that(received_for(MSG_WBACK, addr) == 1, "no WbAck for the cluster's PutM");
+    expect_that(home_stale_putm == stale + 1, "the old owner's PutM was not taken as stale");
+    expect_that(release_held(MSG_UNBLOCK, HOME_NODE, addr, 0) == 1,
+                "cluster 1's Unblock was not held");
+    wait_quiet();
+    expect_home_memory(addr, 0);
+    expect_that(watch_owner[watch(addr)] == -1, "the line kept an owner after its PutM");
+    core_run(3, CMD_LOAD, addr);
+    remote_run(1, CMD_LOAD, addr);
+
+    // the cluster is the requester and cluster 1's PutM is held
+    addr = line_at(2, 27, 'hA80);
+    void'(watch(addr));
+    remote_run(0, CMD_STORE, addr);
+    wait_quiet();
+    old_value = latest_value(addr);
+    held = messages_held;
+    hold_message(MSG_PUTM, 1, addr, 0, HOLD_FOREVER, 1);
+    hold_message(MSG_UNBLOCK, DUT_NODE, addr, 0, HOLD_FOREVER, 1);
+    remote_do(0, CMD_EVICT, addr);
+    for (int waited = 0; waited < 100 && messages_held == held; waited++) @(posedge clk);
+    expect_that(messages_held == held + 1, "cluster 1's PutM was not held");
+
+    // a core takes the line from cluster 1's buffer and stores
+    core_run(1, CMD_STORE, addr);
+    new_value = latest_value(addr);
+    wait_for_sent(MSG_UNBLOCK, addr, 1, 500);
+    index = -1;
+    foreach (dut_received[i])
+      if (dut_received[i].fault == 0 && dut_received[i].hdr.msg_type == MSG_DATA &&
+          dut_received[i].hdr.addr == addr)
+        index = i;
+    expect_that(index >= 0, "no Data reached the cluster");
+    if (index >= 0)
+      expect_that(dut_received[index].hdr.src == node_t'(1) &&
+                      dut_received[index].hdr.grant == GRANT_M &&
+                      holds_value(addr, dut_received[index].data, old_value), $sformatf(
+                  "%s, expected Data from cluster 1 with grant M and store %0d",
+                  msg_text(dut_received[index]), old_value));
+    expect_that(messages_held == held + 2, "the Unblock was not held");
+
+    // the cluster writes the line back before its Unblock reaches the home
+    core_run(1, CMD_EVICT, addr);
+    from_requester = home_putm_from_requester;
+    for (int i = 0; i < 2 * NUM_WAYS; i++)
+      core_do(i % NUM_CORES, CMD_LOAD, line_at(2, 27, 'hA81 + i));
+    wait_for_sent(MSG_PUTM, addr, 1, 2500);
+    index = sent_index(MSG_PUTM, addr, 0);
+    if (index >= 0)
+      expect_that(holds_value(addr, dut_sent[index].data, new_value) &&
+                      index > sent_index(MSG_UNBLOCK, addr, 0), $sformatf(
+                  "PutM of %s: store %0d expected, after the Unblock", hex_addr(addr), new_value));
+    for (int waited = 0; waited < 500 && home_putm_from_requester == from_requester; waited++)
+      @(posedge clk);
+    expect_that(home_putm_from_requester == from_requester + 1,
+                "the cluster's PutM did not reach the home before its Unblock");
+    wait_cores();
+
+    // cluster 1's old PutM arrives second, then the Unblock
+    stale = home_stale_putm;
+    expect_that(release_held(MSG_PUTM, HOME_NODE, addr, 0) == 1, "cluster 1's PutM was not held");
+    for (int waited = 0; waited < 500 && !remote_idle(0); waited++) @(posedge clk);
+    expect_that(remote_idle(0), "no WbAck for cluster 1's PutM");
+    expect_that(home_stale_putm == stale + 1, "the old owner's PutM was not taken as stale");
+    expect_that(release_held(MSG_UNBLOCK, HOME_NODE, addr, 0) == 1, "the Unblock was not held");
+    wait_quiet();
+    expect_home_memory(addr, 0);
+    expect_that(watch_owner[watch(addr)] == -1, "the line kept an owner after its PutM");
+    core_run(4, CMD_LOAD, addr);
+    remote_run(1, CMD_LOAD, addr);
+  endtask
+
   initial begin
     string name;
     int value;
@@ -2210,6 +2336,7 @@ module bd_tb_tests
       "wb_fwd_l1_wb": test_wb_fwd_l1_wb();
       "wb_write_heavy": test_wb_write_heavy();
       "wb_inv_buffer": test_wb_inv_buffer();
+      "review_putm_race": test_review_putm_race();
       default: fail("tb", $sformatf("no test named '%s'", test_name));
     endcase
 

@@ -267,7 +267,7 @@ went through the same review.
      - serious
      - The old owner's PutM is stale once the requester's PutM has arrived
        (home rule 4).
-     - Murphi ``msg_level``; no directed top-level test yet
+     - Murphi ``msg_level``, ``top_review_putm_race``
    * - DR-31
      - A request sent before a cache reset reaches the home after it, and a
        forward moves another cluster's dirty line to the reset cluster, which

@@ -1,0 +1,253 @@
+#!/usr/bin/env python3
+import argparse
+import glob
+import os
+import shlex
+import shutil
+import subprocess
+import sys
+import time
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+sys.path.insert(0, os.path.join(ROOT, "dv"))
+from run_tests import read_list  # noqa: E402
+
+CONFIG = os.path.join("dv", "coverage", "coverage.vlt")
+BUILD_PREFIXES = ("+define+", "+incdir+", "+libext+")
+VERILATOR_FLAGS = ["--cc", "--exe", "--main", "--timing", "--assert",
+                   "-Wno-fatal", "-Wno-lint", "-Wno-style",
+                   "--coverage-line", "--coverage-user", "--skip-identical",
+                   "--top-module", "tb"]
+
+
+def split_files(path):
+    build, plusargs = [], []
+    with open(os.path.join(ROOT, path)) as handle:
+        for line in handle:
+            line = line.split("//", 1)[0].strip()
+            if not line:
+                continue
+            if line.startswith("+") and not line.startswith(BUILD_PREFIXES):
+                plusargs.extend(line.split())
+            else:
+                build.append(line)
+    return build, plusargs
+
+
+def source_size(lines):
+    size = 0
+    for line in lines:
+        words = line.split()
+        if words[0] == "-f":
+            with open(os.path.join(ROOT, words[1])) as handle:
+                size += source_size([item.split("//", 1)[0].strip() for item in handle
+                                     if item.split("//", 1)[0].strip()])
+        elif not words[0].startswith(("-", "+")):
+            size += os.path.getsize(os.path.join(ROOT, words[0]))
+    return size
+
+
+def plan(tests):
+    groups = {}
+    runs = []
+    for test in tests:
+        folder = os.path.join("dv", "tests", test["name"])
+        files = os.path.join(folder, "files.f")
+        if not os.path.exists(os.path.join(ROOT, files)):
+            raise SystemExit(f"missing {files}")
+        build, plusargs = split_files(files)
+        cfiles = sorted(glob.glob(os.path.join(folder, "*.c"), root_dir=ROOT)) + test["cfiles"]
+        build += ["+define+" + define for define in test["defines"]]
+        key = (tuple(build), tuple(cfiles))
+        group = groups.setdefault(key, {"build": build, "cfiles": cfiles, "tests": []})
+        group["tests"].append(test["name"])
+        group["size"] = source_size(build)
+        for seed in test["seeds"]:
+            runs.append({"test": test, "seed": seed, "group": group,
+                         "plusargs": plusargs + test["plusargs"]})
+
+    # a build shared by several tests is named after the file list it includes
+    for group in groups.values():
+        nested = [line.split()[1] for line in group["build"] if line.startswith("-f ")]
+        if len(group["tests"]) > 1 and len(nested) == 1:
+            group["name"] = os.path.basename(os.path.dirname(nested[0]))
+        else:
+            group["name"] = group["tests"][0]
+    names = [group["name"] for group in groups.values()]
+    if len(set(names)) != len(names):
+        raise SystemExit("two builds would share a folder: " + " ".join(sorted(names)))
+    return list(groups.values()), runs
+
+
+def write_makefile(path, out, groups, runs, verilator):
+    lines = [".DEFAULT_GOAL := all", ""]
+    targets = []
+
+    for group in groups:
+        folder = os.path.join(out, group["name"])
+        os.makedirs(os.path.join(folder, "runs"), exist_ok=True)
+        with open(os.path.join(folder, "build.f"), "w") as handle:
+            handle.write("\n".join(group["build"]) + "\n")
+        command = [verilator] + VERILATOR_FLAGS + [CONFIG,
+            "-Mdir", os.path.join(folder, "obj"), "-f", os.path.join(folder, "build.f")]
+        command += group["cfiles"]
+        verilate, compile = f"verilate-{group['name']}", f"compile-{group['name']}"
+        lines += [
+            f".PHONY: {verilate} {compile}",
+            f"{verilate}:",
+            f"\t@echo 'verilate {group['name']}'",
+            f"\t@{shlex.join(command)} > {folder}/verilate.log 2>&1",
+            f"{compile}: {verilate}",
+            f"\t@echo 'compile {group['name']}'",
+            f"\t+@$(MAKE) -C {folder}/obj -f Vtb.mk OPT_FAST=-O1 Vtb > {folder}/compile.log 2>&1",
+            ""]
+        group["compile"] = compile
+        binary = os.path.join(folder, "obj", "Vtb")
+        group["binary"] = binary
+
+    # the largest builds go first so that the unit tests fill the spare slots
+    for run in sorted(runs, key=lambda item: -item["group"]["size"]):
+        group = run["group"]
+        stem = os.path.join(out, group["name"], "runs", f"{run['test']['name']}.{run['seed']}")
+        run["log"], run["data"], run["status"] = stem + ".log", stem + ".dat", stem + ".rc"
+        arguments = [f"+seed={run['seed']}", f"+verilator+seed+{run['seed']}"]
+        if run["test"].get("randinit"):
+            arguments.append("+verilator+rand+reset+2")
+        arguments += run["plusargs"] + [f"+verilator+coverage+file+{run['data']}"]
+        command = ["timeout", str(run["test"]["timeout"]), group["binary"]] + arguments
+        lines += [
+            f"{run['status']}: {group['compile']}",
+            f"\t@echo 'run {run['test']['name']} seed {run['seed']}'",
+            f"\t@rm -f {run['data']} {run['status']}",
+            f"\t-@{shlex.join(command)} > {run['log']} 2>&1; echo $$? > {run['status']}",
+            ""]
+        targets.append(run["status"])
+
+    lines.insert(0, "all: " + " ".join(targets))
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+
+
+def build_error(folder):
+    for name in ("verilate.log", "compile.log"):
+        log = os.path.join(folder, name)
+        if not os.path.exists(log):
+            continue
+        text = open(log, errors="replace").read().splitlines()
+        errors = [line for line in text if line.startswith("%Error") or " error: " in line]
+        if errors:
+            return f"{log}:\n    " + "\n    ".join(errors[:10])
+    return f"no model was built, see {folder}"
+
+
+def check_run(run):
+    if not os.path.exists(run["status"]):
+        return False, "did not run"
+    code = open(run["status"]).read().strip()
+    text = open(run["log"], errors="replace").read()
+    if code == "124":
+        return False, f"time-out after {run['test']['timeout']} s"
+    if code != "0":
+        return False, f"exit {code}"
+    if "PASS" not in text:
+        return False, "no PASS line"
+    if "FAIL" in text:
+        return False, "FAIL in log"
+    if not os.path.exists(run["data"]):
+        return False, "no coverage data written"
+    return True, ""
+
+
+def changed_sources(since):
+    changed = []
+    for folder in ("rtl", "dv"):
+        for base, _, names in os.walk(folder):
+            changed += [os.path.join(base, name) for name in names
+                        if name.endswith((".sv", ".svh", ".v", ".c", ".h", ".f", ".vlt"))
+                        and os.path.getmtime(os.path.join(base, name)) > since]
+    return sorted(changed)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--list", default=os.path.join("dv", "tests", "tests.txt"))
+    parser.add_argument("--only", default="")
+    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--out", default=os.path.join("build", "coverage"))
+    parser.add_argument("--verilator", default="verilator")
+    parser.add_argument("--verilator-coverage", default="verilator_coverage")
+    parser.add_argument("--make", default=os.environ.get("MAKE", "make"))
+    args = parser.parse_args()
+    os.chdir(ROOT)
+    start = time.time()
+
+    for tool in (args.verilator, args.verilator_coverage, args.make, "timeout"):
+        if not shutil.which(tool):
+            raise SystemExit(f"{tool} is not installed")
+
+    tests = read_list(args.list)
+    if args.only:
+        names = set(args.only.split(","))
+        tests = [test for test in tests if test["name"] in names]
+    if not tests:
+        raise SystemExit("no tests selected")
+    groups, runs = plan(tests)
+    os.makedirs(args.out, exist_ok=True)
+    merged = os.path.join(args.out, "merged.dat")
+    if os.path.exists(merged):
+        os.remove(merged)
+    makefile = os.path.join(args.out, "runs.mk")
+    write_makefile(makefile, args.out, groups, runs, args.verilator)
+
+    # results of an earlier call must not stand in for a build or run that fails now
+    stale = [group["binary"] for group in groups]
+    stale += [run[key] for run in runs for key in ("status", "data")]
+    for path in stale:
+        if os.path.exists(path):
+            os.remove(path)
+    print(f"{len(groups)} builds, {len(runs)} runs, {args.jobs} jobs", flush=True)
+
+    # make keeps going past a failed build so that every other test still runs
+    subprocess.run([args.make, "-k", "-j", str(args.jobs), "-f", makefile], env=dict(
+        os.environ, MAKEFLAGS=""))
+
+    failed = []
+    for group in groups:
+        if not os.path.exists(group["binary"]):
+            failed.append(f"build {group['name']}: {build_error(os.path.dirname(os.path.dirname(group['binary'])))}")
+    passed_data = []
+    for run in runs:
+        if not os.path.exists(run["group"]["binary"]):
+            continue
+        ok, reason = check_run(run)
+        name = f"{run['test']['name']} seed {run['seed']}"
+        if ok:
+            passed_data.append(run["data"])
+            print(f"PASS  {name}")
+        elif run["test"]["known"]:
+            print(f"KNOWN {name}: {reason} ({run['log']})")
+        else:
+            failed.append(f"{name}: {reason} ({run['log']})")
+            print(f"FAIL  {name}: {reason} ({run['log']})")
+
+    # coverage of failing runs is left out of the merge
+    if passed_data:
+        result = subprocess.run([args.verilator_coverage, "--write", merged] + passed_data)
+        if result.returncode != 0 or not os.path.exists(merged):
+            failed.append("merge of the coverage data failed")
+    else:
+        failed.append("no run passed, so there is no coverage data")
+
+    # a model built from sources that were edited meanwhile can mix old and new files
+    changed = changed_sources(start)
+    if changed:
+        failed.append("sources changed during the run: " + " ".join(changed))
+
+    print(f"{len(passed_data)} runs merged into {merged} in {time.time() - start:.0f} s")
+    for line in failed:
+        print("ERROR " + line)
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -100,6 +100,7 @@ module tb;
   fab_hdr_t ub_seen[NUM_RAC][$];
   int ub_cyc[NUM_RAC];
   int miss_cyc[NUM_RAC];
+  int evict_cyc[NUM_RAC];
   int fill_done_cyc[NUM_RAC];
   pass_t fill_seen[NUM_RAC][$];
   int fill_cyc[NUM_RAC];
@@ -127,6 +128,8 @@ module tb;
       end
       for (int b = 0; b < NUM_BANKS; b++) begin
         if (ev_seen[b] && ev_seen_evt[b].kind == EVT_MISS) miss_cyc[ev_seen_evt[b].trk] = cyc;
+        if (ev_seen[b] && ev_seen_evt[b].kind == EVT_EVICT_DONE)
+          evict_cyc[ev_seen_evt[b].rac] = cyc;
       end
       if (rsp_in.valid && rsp_in.hdr.msg_type == MSG_NACK) nack_cyc[rsp_in.hdr.tag.entry] = cyc;
       if (dat_in.valid) dat_cyc[dat_in.hdr.tag.entry] = cyc;
@@ -401,12 +404,29 @@ module tb;
     repeat (n) @(posedge clk);
   endtask
 
+  task automatic evict_later(input bank_t b, input int r, input line_addr_t addr, input int delay);
+    fork
+      begin
+        bank_evt_t v;
+        wait_cycles(delay);
+        @(negedge clk);
+        v = blank_evt(EVT_EVICT_DONE);
+        v.trk = trk_idx_t'(r);
+        v.rac = rac_idx_t'(r);
+        v.addr = addr;
+        push_evt(b, v);
+      end
+    join_none
+  endtask
+
   typedef struct {
     int r;
     msg_type_e ty;
     line_addr_t addr;
     bit victim;
     int victim_delay;
+    bit victim_on_data;
+    int victim_skew;
     int readers[$];
     int nacks;
     int faults;
@@ -447,19 +467,7 @@ module tb;
     if (!t.skip_miss) push_evt(b, e);
 
     // victim leaves on its own time
-    if (t.victim) begin
-      fork
-        begin
-          bank_evt_t v;
-          wait_cycles(t.victim_delay);
-          v = blank_evt(EVT_EVICT_DONE);
-          v.trk = trk_idx_t'(t.r);
-          v.rac = rac_idx_t'(t.r);
-          v.addr = t.addr;
-          push_evt(b, v);
-        end
-      join_none
-    end
+    if (t.victim && !t.victim_on_data) evict_later(b, t.r, t.addr, t.victim_delay);
 
     // readers join while the request is out
     merged = 0;
@@ -607,8 +615,11 @@ module tb;
     end
 
     if (has_data) begin
+      int delay;
+      delay = t.victim_on_data ? urand(2, 20) : urand(1, 20);
       send_dat(answer_hdr(MSG_DATA, t.r, h.tag.gen, h.tag.attempt, t.addr, grant), data, poison,
-               urand(1, 20));
+               delay);
+      if (t.victim && t.victim_on_data) evict_later(b, t.r, t.addr, delay + t.victim_skew - 1);
     end else begin
       send_rsp(answer_hdr(MSG_GRANTX, t.r, h.tag.gen, h.tag.attempt, t.addr, GRANT_NONE), urand(
                1, 20));
@@ -665,7 +676,7 @@ module tb;
         fail($sformatf("entry %0d fill pass cores %b, expected %b", t.r, p.cores, cores));
       if (has_data && (p.data != data || p.poison != poison))
         fail($sformatf("entry %0d fill pass data or poison wrong", t.r));
-      if (t.victim && fill_cyc[t.r] <= t.victim_delay + miss_cyc[t.r])
+      if (t.victim && (evict_cyc[t.r] < miss_cyc[t.r] || fill_cyc[t.r] <= evict_cyc[t.r]))
         fail($sformatf("entry %0d filled before its victim was out", t.r));
     end
     wait_cycles(urand(2, 8));
@@ -713,6 +724,8 @@ module tb;
     t.addr = addr;
     t.victim = 0;
     t.victim_delay = 0;
+    t.victim_on_data = 0;
+    t.victim_skew = 0;
     t.readers = {};
     t.nacks = 0;
     t.faults = 0;
@@ -743,6 +756,7 @@ module tb;
       gen_model[r] = '0;
       nack_cyc[r] = -1;
       dat_cyc[r] = -1;
+      evict_cyc[r] = -1;
       fill_cyc[r] = -1;
       fill_done_cyc[r] = -1;
     end
@@ -845,6 +859,21 @@ module tb;
     t.victim_delay = 120;
     t.dup = 1;
     run_txn(t);
+
+    // victim out one cycle before, with, and one cycle after the data
+    for (int k = 0; k < 6; k++) begin
+      t = plain(33, (k < 3) ? MSG_GETX : MSG_GETS, rand_addr());
+      t.victim = 1;
+      t.victim_on_data = 1;
+      t.victim_skew = k % 3 - 1;
+      run_txn(t);
+      if (evict_cyc[33] - dat_cyc[33] != t.victim_skew)
+        fail($sformatf(
+             "victim out %0d cycles after the data, meant %0d",
+             evict_cyc[33] - dat_cyc[33],
+             t.victim_skew
+             ));
+    end
 
     // Upg answered by GrantX, then an Upg answered by Data
     for (int k = 0; k < 6; k++) begin

@@ -365,8 +365,11 @@ Write-back buffer
 An entry is claimed by a bank in P2 of ``PASS_EVICT`` and written in P4. It
 sends PutM on the DAT vnet with a tag naming the entry and its generation and
 stays until a matching WbAck. Lookups in P1 find it by address. A forward
-that hits it reads the line through ``bd_wbb_read_if``. At retirement it
-signals ``wbb_retire`` so waiting requests replay.
+that hits it reads the line through ``bd_wbb_read_if`` with the entry and the
+line address. The entry can retire and be claimed again before that read, so
+the answer carries ``hit`` only if the entry still held that line when the
+array was read. At retirement it signals ``wbb_retire`` so waiting requests
+replay, and the entry is free for the next claim in the following cycle.
 
 Forward handler
 ---------------
@@ -377,7 +380,10 @@ snoops with a tag whose top bit is set, collects the responses, offers
 ``PASS_FWDDONE`` and sends its answers: Data to the requester and ShWb
 (dirty) or ShAck (clean) to the home for FwdGetS, Data to the requester and
 FwdAck for FwdGetX, InvAck for Inv, NackSD for a FwdGetS or FwdGetX to a line
-the cluster no longer holds.
+the cluster no longer holds. An entry told ``FWDR_WBB`` reads the write-back
+buffer, one read at a time. If the read answers without ``hit``, the entry
+offers ``PASS_FWD`` again, and the bank finds the line gone (``FWDR_NOT_HELD``,
+answered with NackSD because the home has the PutM) or in another buffer entry.
 
 Core ingress and egress
 -----------------------

@@ -519,9 +519,10 @@ module bd_fwd
     end
   end
 
-  assign wbb_issue  = (wbb_vec != '0) && !wbb_busy_q && !wst_q;
-  assign wbb_rd.req = wbb_issue;
-  assign wbb_rd.idx = wbb_q[wbb_pick];
+  assign wbb_issue   = (wbb_vec != '0) && !wbb_busy_q && !wst_q;
+  assign wbb_rd.req  = wbb_issue;
+  assign wbb_rd.idx  = wbb_q[wbb_pick];
+  assign wbb_rd.addr = addr_q[wbb_pick];
 
   // error reports: intake, snoop responses, then illegal forwards
   logic [NUM_FWD-1:0] illegal_vec;
@@ -652,7 +653,7 @@ module bd_fwd
       end
       if (wbb_rd.rsp_valid && wbb_busy_q) begin
         wbb_busy_q <= 1'b0;
-        wst_q <= 1'b1;
+        wst_q <= wbb_rd.hit;
         wst_fwd_q <= wbb_f_q;
         wst_data_q <= wbb_rd.data;
         wst_poison_q <= wbb_rd.poison;
@@ -778,6 +779,11 @@ module bd_fwd
 
       // write-back buffer read
       if (wbb_issue) st_q[wbb_pick] <= F_WBB_WAIT;
+
+      // A miss means the entry was retired, and maybe reused, after the bank's lookup. The
+      // forward is offered again, and the bank finds the line gone (the home has the PutM) or
+      // in the buffer under another entry.
+      if (wbb_rd.rsp_valid && wbb_busy_q && !wbb_rd.hit) st_q[wbb_f_q] <= F_PASS;
 
       // answer lines land in the store
       if (wst_write) begin

@@ -14,8 +14,6 @@ module bd_wbb
 );
 
   localparam int BUF_W = LINE_W + 1;
-  localparam int COOL_CYCLES = 8;
-  localparam int COOL_W = $clog2(COOL_CYCLES + 1);
 
   typedef enum logic [2:0] {
     W_FREE,
@@ -23,14 +21,12 @@ module bd_wbb
     W_STAGED,
     W_PUTM,
     W_SENDING,
-    W_WAIT,
-    W_COOL
+    W_WAIT
   } wbb_state_e;
 
   wbb_state_e st_q[NUM_WBB];
   logic [GEN_W-1:0] gen_q[NUM_WBB];
   line_addr_t addr_q[NUM_WBB];
-  logic [COOL_W-1:0] cool_q[NUM_WBB];
 
   // bank side, flattened
   logic alloc_req[NUM_BANKS];
@@ -113,9 +109,11 @@ module bd_wbb
   // one macro port: forward reads, then staged writes, then PutM reads
   logic fwd_pend_q;
   wbb_idx_t fwd_idx_q;
+  line_addr_t fwd_addr_q;
   logic fwd_want;
   wbb_idx_t fwd_idx;
   logic fwd_ready;
+  logic fwd_live_q;
   logic do_fwd;
   logic do_write;
   bank_t write_bank;
@@ -186,8 +184,11 @@ module bd_wbb
       .rdata(ram_rdata)
   );
 
-  // forward read answers the cycle after the macro read
+  // Forward read answers the cycle after the macro read. The entry may have been retired and
+  // claimed again since the lookup, so it hits only if it was live at the read and holds the line.
+  // A live entry is never written in the cycle of its read, so its address can be compared late.
   assign rd.rsp_valid = fwd_rsp_q;
+  assign rd.hit = fwd_rsp_q && fwd_live_q && (addr_q[fwd_idx_q] == fwd_addr_q);
   assign rd.data = ram_rdata[LINE_W-1:0];
   assign rd.poison = ram_rdata[LINE_W];
 
@@ -223,6 +224,8 @@ module bd_wbb
       out_poison_q <= 1'b0;
       fwd_pend_q <= 1'b0;
       fwd_idx_q <= '0;
+      fwd_addr_q <= '0;
+      fwd_live_q <= 1'b0;
       fwd_rsp_q <= 1'b0;
     end else begin
       out_load_q <= do_putm;
@@ -234,7 +237,9 @@ module bd_wbb
       end else if (out_fire) out_valid_q <= 1'b0;
       fwd_pend_q <= fwd_want && !do_fwd;
       if (rd.req) fwd_idx_q <= rd.idx;
-      fwd_rsp_q <= do_fwd;
+      if (rd.req) fwd_addr_q <= rd.addr;
+      fwd_live_q <= do_fwd && st_q[fwd_idx] inside {W_PUTM, W_SENDING, W_WAIT};
+      fwd_rsp_q  <= do_fwd;
     end
   end
 
@@ -246,9 +251,7 @@ module bd_wbb
   assign ack_idx = rsp_in.hdr.tag.entry[WBB_W-1:0];
 
   always_comb begin
-    if (rsp_in.hdr.tag.entry >= RAC_W'(NUM_WBB) || st_q[ack_idx] == W_FREE ||
-        st_q[ack_idx] == W_COOL)
-      ack_syn = SYN_NO_ENTRY;
+    if (rsp_in.hdr.tag.entry >= RAC_W'(NUM_WBB) || st_q[ack_idx] == W_FREE) ack_syn = SYN_NO_ENTRY;
     else if (rsp_in.hdr.tag.gen != gen_q[ack_idx] || rsp_in.hdr.tag.attempt != '0)
       ack_syn = SYN_STALE_TAG;
     else if (st_q[ack_idx] != W_CLAIM && rsp_in.hdr.addr != addr_q[ack_idx])
@@ -267,7 +270,6 @@ module bd_wbb
         st_q[e]   <= W_FREE;
         gen_q[e]  <= '0;
         addr_q[e] <= '0;
-        cool_q[e] <= '0;
       end
       claim_q <= '0;
       stage_q <= '0;
@@ -277,13 +279,6 @@ module bd_wbb
         stage_data_q[b] <= '0;
       end
     end else begin
-      for (int e = 0; e < NUM_WBB; e++) begin
-        if (st_q[e] == W_COOL) begin
-          if (cool_q[e] <= COOL_W'(1)) st_q[e] <= W_FREE;
-          else cool_q[e] <= cool_q[e] - 1'b1;
-        end
-      end
-
       if (do_write) begin
         stage_q[write_bank] <= 1'b0;
         st_q[stage_idx_q[write_bank]] <= W_PUTM;
@@ -292,10 +287,7 @@ module bd_wbb
       if (do_putm) st_q[putm_pick] <= W_SENDING;
       if (out_fire) st_q[out_idx_q] <= W_WAIT;
 
-      if (ack_take) begin
-        st_q[ack_idx]   <= W_COOL;
-        cool_q[ack_idx] <= COOL_W'(COOL_CYCLES);
-      end
+      if (ack_take) st_q[ack_idx] <= W_FREE;
 
       for (int b = 0; b < NUM_BANKS; b++) begin
         if (gnt[b]) begin

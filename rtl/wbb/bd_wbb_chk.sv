@@ -10,6 +10,7 @@ module bd_wbb_chk
     input logic [NUM_BANKS-1:0] claim_q,
     input logic rd_req,
     input logic rd_rsp_valid,
+    input logic rd_hit,
     input logic dat_valid,
     input logic dat_ready,
     input fab_hdr_t dat_hdr,
@@ -61,6 +62,9 @@ module bd_wbb_chk
   a_read_answered :
   assert property (@(posedge clk) disable iff (!rst_n) rd_rsp_valid |-> reads_q != '0);
 
+  a_hit_answered :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_hit |-> rd_rsp_valid);
+
   a_one_read :
   assert property (@(posedge clk) disable iff (!rst_n) rd_req |-> reads_q == '0 || rd_rsp_valid);
 
@@ -86,6 +90,7 @@ bind bd_wbb bd_wbb_chk u_bd_wbb_chk (
     .claim_q(claim_q),
     .rd_req(rd.req),
     .rd_rsp_valid(rd.rsp_valid),
+    .rd_hit(rd.hit),
     .dat_valid(dat_out.valid),
     .dat_ready(dat_out.ready),
     .dat_hdr(dat_out.hdr),

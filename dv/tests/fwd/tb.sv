@@ -86,6 +86,11 @@ module tb;
     core_snp_op_e snp_op;
     int data_core;
     wbb_idx_t wbb;
+    int retires;
+    int retire_delay;
+    bit refound;
+    bit wbb_reading;
+    bit wbb_read_hit;
     msg_type_e fwd_type;
     req_tag_t rtag;
     logic [SEQ_W-1:0] seq;
@@ -98,6 +103,9 @@ module tb;
   line_t wbb_line[NUM_WBB];
   logic wbb_poison[NUM_WBB];
   bit wbb_held[NUM_WBB];
+  bit wbb_valid[NUM_WBB];
+  line_addr_t wbb_addr[NUM_WBB];
+  int wbb_retire_at[NUM_WBB];
   int last_evt_cyc[line_addr_t];
   int pass_ready_pct = 90;
   int snp_ready_pct = 80;
@@ -221,6 +229,8 @@ module tb;
     s.fwd = -1;
     s.recalled = 0;
     s.done = 0;
+    s.wbb_reading = 0;
+    s.wbb_read_hit = 0;
     scen[addr] = s;
     expect_answers(addr);
     m.hdr = fwd_hdr(s.fwd_type, addr, s.rtag, s.seq);
@@ -238,6 +248,9 @@ module tb;
     s.snp_op = (mt == MSG_FWDGETS) ? SNP_SHARED : SNP_INV;
     s.data_core = -1;
     s.wbb = wbb_idx_t'(urand(0, NUM_WBB - 1));
+    s.retires = (urand(0, 2) == 0) ? urand(1, 2) : 0;
+    s.retire_delay = urand(0, 12);
+    s.refound = urand(0, 1);
     s.rtag = '0;
     s.rtag.cluster = cluster_t'(urand(0, 7));
     s.rtag.epoch = epoch_t'(urand(0, 3));
@@ -330,6 +343,8 @@ module tb;
     end
     s = scen[p.addr];
     if (s.fwd >= 0 && s.fwd != int'(p.fwd)) fail("pass names another forward entry");
+    if (s.wbb_reading) fail("forward offered again while its buffer read is out");
+    if (s.wbb_read_hit) fail("forward offered again after its buffer read hit");
     s.fwd = int'(p.fwd);
     if (p.fwd_type != s.fwd_type) fail("pass carries the wrong forward type");
     e = '0;
@@ -370,8 +385,16 @@ module tb;
           wbb_held[s.wbb] = 1'b1;
           e.fwd_result = FWDR_WBB;
           e.wbb = s.wbb;
+          wbb_valid[s.wbb] = 1'b1;
+          wbb_addr[s.wbb] = p.addr;
           wbb_line[s.wbb] = s.data;
           wbb_poison[s.wbb] = s.poison;
+          wbb_retire_at[s.wbb] = -1;
+          if (s.retires > 0) begin
+            wbb_retire_at[s.wbb] = cyc + s.retire_delay;
+            s.retires--;
+          end
+          s.wbb_reading = 1;
         end
         S_RECALL: begin
           e.fwd_result = FWDR_RECALL;
@@ -418,27 +441,94 @@ module tb;
     wake_now = '0;
   end
 
-  // write-back buffer: a read answers one to three cycles later
+  // write-back buffer: an entry keeps its line until the WbAck and may then take another line.
+  // A read hits only if its entry holds the forward's line.
+  int wbb_lat_max = 2;
   int wbb_due = -1;
   wbb_idx_t wbb_idx_q;
+  line_addr_t wbb_addr_q;
+  int wbb_hits = 0;
+  int wbb_misses = 0;
+  int wbb_reused = 0;
+  int wbb_gone = 0;
+  int wbb_refound = 0;
+
+  // the home took the PutM: the line leaves, and another victim may take the entry at once
+  task automatic wbb_retire(input int w);
+    wbb_retire_at[w] = -1;
+    wbb_held[w] = 1'b0;
+    wbb_valid[w] = 1'b0;
+    if (urand(0, 1)) begin
+      wbb_valid[w]  = 1'b1;
+      wbb_addr[w]   = {$urandom, 8'ha5};
+      wbb_line[w]   = rand_line();
+      wbb_poison[w] = 1'b0;
+      wbb_reused++;
+    end
+  endtask
+
+  // a miss sends the forward back to the bank, which finds the line gone or in another entry
+  task automatic wbb_missed(input line_addr_t addr);
+    scen_t s;
+    s = scen[addr];
+    s.wbb_reading = 0;
+    if (s.refound) begin
+      s.data = rand_line();
+      s.poison = (urand(1, 8) == 1);
+      s.wbb = s.wbb + 1'b1;
+      wbb_refound++;
+    end else begin
+      s.kind = S_NOT_HELD;
+      wbb_gone++;
+    end
+    scen[addr] = s;
+    exp_out[addr].delete();
+    expect_answers(addr);
+  endtask
 
   always @(posedge clk) begin
     if (!rst_n) begin
       wbb_rd.rsp_valid <= 1'b0;
+      wbb_rd.hit <= 1'b0;
       wbb_due = -1;
     end else begin
+      for (int w = 0; w < NUM_WBB; w++) begin
+        if (wbb_retire_at[w] >= 0 && wbb_retire_at[w] <= cyc) wbb_retire(w);
+      end
       wbb_rd.rsp_valid <= 1'b0;
+      wbb_rd.hit <= 1'b0;
       if (wbb_due >= 0 && wbb_due <= cyc) begin
+        bit hit;
+        hit = wbb_valid[wbb_idx_q] && wbb_addr[wbb_idx_q] == wbb_addr_q;
         wbb_rd.rsp_valid <= 1'b1;
+        wbb_rd.hit <= hit;
         wbb_rd.data <= wbb_line[wbb_idx_q];
         wbb_rd.poison <= wbb_poison[wbb_idx_q];
-        wbb_held[wbb_idx_q] = 1'b0;
+        if (hit) begin
+          scen[wbb_addr_q].wbb_reading = 0;
+          scen[wbb_addr_q].wbb_read_hit = 1;
+          wbb_held[wbb_idx_q] = 1'b0;
+          wbb_retire_at[wbb_idx_q] = -1;
+          wbb_hits++;
+        end else begin
+          wbb_misses++;
+          wbb_missed(wbb_addr_q);
+        end
         wbb_due = -1;
       end
       if (wbb_rd.req) begin
         if (wbb_due >= 0) fail("second write-back buffer read while one is out");
-        wbb_due   = cyc + urand(0, 2);
+        if (!scen.exists(
+                wbb_rd.addr
+            ) || !scen[wbb_rd.addr].wbb_reading || scen[wbb_rd.addr].wbb != wbb_rd.idx)
+          fail($sformatf(
+               "buffer read of entry %0d for line %h, which was not given that entry",
+               wbb_rd.idx,
+               wbb_rd.addr
+               ));
+        wbb_due = cyc + urand(0, wbb_lat_max);
         wbb_idx_q = wbb_rd.idx;
+        wbb_addr_q = wbb_rd.addr;
       end
     end
   end
@@ -651,7 +741,11 @@ module tb;
     fwd_q.delete();
     wait_cycles(3);
     for (int b = 0; b < NUM_BANKS; b++) bank_jobs[b].delete();
-    for (int w = 0; w < NUM_WBB; w++) wbb_held[w] = 1'b0;
+    for (int w = 0; w < NUM_WBB; w++) begin
+      wbb_held[w] = 1'b0;
+      wbb_valid[w] = 1'b0;
+      wbb_retire_at[w] = -1;
+    end
     scen.delete();
     exp_out.delete();
     live_addrs.delete();
@@ -690,10 +784,27 @@ module tb;
     s.kind = kind;
     s.dirty = dirty || kind == S_WBB;
     s.waits = waits;
+    s.retires = 0;
     if (kind == S_RECALL && s.cores == '0) begin
       s.cores[3] = 1'b1;
       if (mt != MSG_INV) s.data_core = 3;
     end
+    a = new_addr();
+    live_addrs.push_back(a);
+    send_fwd(s, a);
+  endtask
+
+  // a forward served from an entry that retires before each of its first reads
+  task automatic one_lost(input msg_type_e mt, input int retires, input bit refound);
+    scen_t s;
+    line_addr_t a;
+    s = rand_scen(mt);
+    s.kind = S_WBB;
+    s.dirty = 1;
+    s.waits = 0;
+    s.retires = retires;
+    s.retire_delay = 0;
+    s.refound = refound;
     a = new_addr();
     live_addrs.push_back(a);
     send_fwd(s, a);
@@ -733,6 +844,47 @@ module tb;
     one(MSG_FWDGETX, S_DATA, 1, 2);
     one(MSG_FWDGETS, S_RECALL, 0, 1);
     drain(5000);
+
+    // buffer reads that miss go back to the bank: NackSD if the line is gone, else a new entry
+    begin
+      int misses;
+      int gone;
+      int refound;
+      misses = wbb_misses;
+      gone = wbb_gone;
+      refound = wbb_refound;
+      one_lost(MSG_FWDGETS, 1, 0);
+      one_lost(MSG_FWDGETX, 1, 0);
+      one_lost(MSG_FWDGETS, 1, 1);
+      one_lost(MSG_FWDGETX, 2, 1);
+      drain(5000);
+      if (wbb_misses - misses != 5 || wbb_gone - gone != 2 || wbb_refound - refound != 3)
+        fail($sformatf(
+             "lost buffer lines: %0d misses, %0d gone, %0d found again, expected 5, 2 and 3",
+             wbb_misses - misses,
+             wbb_gone - gone,
+             wbb_refound - refound
+             ));
+    end
+
+    // forwards queued for slow buffer reads while their entries retire and are reused
+    wbb_lat_max = 8;
+    for (int i = 0; i < 3 * NUM_BANKS; i++) begin
+      scen_t s;
+      line_addr_t a;
+      s = rand_scen((i % 2 == 0) ? MSG_FWDGETS : MSG_FWDGETX);
+      s.kind = S_WBB;
+      s.dirty = 1;
+      s.waits = 0;
+      s.wbb = '0;
+      s.retires = urand(0, 1);
+      s.retire_delay = urand(0, 20);
+      a = new_addr();
+      live_addrs.push_back(a);
+      send_fwd(s, a);
+    end
+    drain(5000);
+    wbb_lat_max = 2;
 
     // sequence window: a replay inside it, a number behind it, one 128 ahead
     begin
@@ -820,8 +972,15 @@ module tb;
     one(MSG_FWDGETX, S_DATA, 1, 0);
     drain(2000);
 
+    if (wbb_hits == 0 || wbb_misses == 0 || wbb_reused == 0)
+      fail(
+          $sformatf(
+          "buffer reads: %0d hits, %0d misses, %0d entries reused", wbb_hits, wbb_misses, wbb_reused
+          ));
     $display("forwards %0d, passes %0d, snoops %0d, answers %0d, recall locks seen %0d, errors %0d",
              fwd_sent, pass_count, snoop_count, answers, recall_hits, err_count);
+    $display("buffer reads: %0d hits, %0d misses (%0d lines gone, %0d found again)", wbb_hits,
+             wbb_misses, wbb_gone, wbb_refound);
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
     $display("PASS");
     $finish;

@@ -64,12 +64,14 @@ module tb;
     bit sent;
     logic [GEN_W-1:0] gen;
     line_addr_t addr;
+    line_addr_t old_addr;
     line_t data;
     logic poison;
   } ref_entry_t;
 
   ref_entry_t ref_e[NUM_WBB];
   int claim_pct = 30;
+  logic [NUM_BANKS-1:0] claim_mask = '1;
   int dat_ready_pct = 100;
   int ack_delay_max = 30;
   bit hold_acks = 1'b0;
@@ -148,7 +150,7 @@ module tb;
           foreach (ref_e[e]) used += ref_e[e].used;
           if (used == NUM_WBB) full_refusals++;
         end
-        bank_req[b] <= (urand(1, 100) <= claim_pct);
+        bank_req[b] <= claim_mask[b] && (urand(1, 100) <= claim_pct);
 
         // writes from P4
         alloc[b].wr_valid <= 1'b0;
@@ -345,6 +347,7 @@ module tb;
   task automatic ref_update();
     for (int b = 0; b < NUM_BANKS; b++) begin
       if (wr_now[b]) begin
+        ref_e[wr_idx_now[b]].old_addr = ref_e[wr_idx_now[b]].addr;
         ref_e[wr_idx_now[b]].written = 1;
         ref_e[wr_idx_now[b]].addr = wr_addr_now[b];
         ref_e[wr_idx_now[b]].data = wr_data_now[b];
@@ -398,13 +401,44 @@ module tb;
     end
   end
 
-  // forward handler: reads a written entry, one at a time
+  // forward handler: reads any entry, one at a time, mostly for the line it holds
+  // The read must hit if the entry held the line for the whole wait, and miss if it never did.
+  // Across a WbAck or a claim either answer is right, but a hit must carry the line.
+  typedef struct {
+    int idx;
+    line_addr_t addr;
+  } read_req_t;
+
   int read_pct = 10;
   bit read_busy = 0;
   int read_idx;
+  line_addr_t read_addr;
   line_t read_data;
   logic read_poison;
   int read_issue;
+  bit read_live_seen;
+  bit read_dead_seen;
+  read_req_t read_todo[$];
+  bit read_done;
+  bit read_hit;
+  int hit_count = 0;
+  int miss_count = 0;
+
+  function automatic bit ref_live(input int e, input line_addr_t addr);
+    ref_live = ref_e[e].used && ref_e[e].written && ref_e[e].addr == addr;
+  endfunction
+
+  task automatic read_watch();
+    if (ref_live(read_idx, read_addr)) begin
+      read_live_seen = 1;
+      read_data = ref_data(read_idx);
+      read_poison = ref_poison(read_idx);
+    end else read_dead_seen = 1;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && read_busy) read_watch();
+  end
 
   always @(negedge clk) begin
     if (!rst_n) begin
@@ -414,30 +448,65 @@ module tb;
       rd.req = 1'b0;
       if (rd.rsp_valid) begin
         if (!read_busy) fail("read answer with no read");
-        else if (rd.data != read_data || rd.poison != read_poison)
-          fail($sformatf("forward read of entry %0d returned the wrong line", read_idx));
+        else if (rd.hit) begin
+          hit_count++;
+          if (!read_live_seen)
+            fail($sformatf("forward read of entry %0d hit a line it never held", read_idx));
+          else if (rd.data != read_data || rd.poison != read_poison)
+            fail($sformatf("forward read of entry %0d returned the wrong line", read_idx));
+        end else begin
+          miss_count++;
+          if (!read_dead_seen)
+            fail($sformatf("forward read of entry %0d missed a line it held", read_idx));
+        end
+        read_hit  = rd.hit;
+        read_done = 1;
         read_busy = 0;
         read_count++;
       end else if (read_busy && cyc - read_issue > 40) begin
         fail("forward read never answered");
         read_busy = 0;
       end
-      if (!read_busy && urand(1, 100) <= read_pct) begin
+      if (!read_busy && (read_todo.size() > 0 || urand(1, 100) <= read_pct)) begin
         int e;
+        line_addr_t a;
         e = urand(0, NUM_WBB - 1);
-        if (ref_e[e].used && ref_e[e].written) begin
-          rd.req = 1'b1;
-          rd.idx = wbb_idx_t'(e);
-          read_busy = 1;
-          read_idx = e;
-          read_issue = cyc;
-          // the data the bank wrote, even if the WbAck arrives meanwhile
-          read_data = ref_data(e);
-          read_poison = ref_poison(e);
+        case (urand(
+            0, 9
+        ))
+          0: a = {$urandom, 8'hff};
+          1: a = ref_e[e].old_addr;
+          default: a = ref_e[e].addr;
+        endcase
+        if (read_todo.size() > 0) begin
+          read_req_t r;
+          r = read_todo.pop_front();
+          e = r.idx;
+          a = r.addr;
         end
+        rd.req = 1'b1;
+        rd.idx = wbb_idx_t'(e);
+        rd.addr = a;
+        read_busy = 1;
+        read_idx = e;
+        read_addr = a;
+        read_issue = cyc;
+        read_live_seen = 0;
+        read_dead_seen = 0;
+        read_watch();
       end
     end
   end
+
+  task automatic read_now(input int e, input line_addr_t addr, output bit hit);
+    read_req_t r;
+    r.idx = e;
+    r.addr = addr;
+    read_done = 0;
+    read_todo.push_back(r);
+    while (!read_done) @(negedge clk);
+    hit = read_hit;
+  endtask
 
   function automatic line_t ref_data(input int e);
     ref_data = ref_e[e].data;
@@ -518,7 +587,7 @@ module tb;
     dat_ready_pct = 100;
     wait_cycles(300);
 
-    // forward reads racing the WbAck of their entry: the line stays readable
+    // forward reads racing the WbAck of their entry: they hit until it is taken and miss after
     claim_pct = 40;
     ack_delay_max = 2;
     read_pct = 60;
@@ -532,6 +601,57 @@ module tb;
     end
     if (exp_err.size() != 0) fail($sformatf("%0d faults were never reported", exp_err.size()));
     if (retire_count != ack_count) fail("retire count differs from WbAck count");
+
+    // one entry through retirement and reuse: only the line it holds now is read
+    begin
+      int e;
+      int claims;
+      bit hit;
+      line_addr_t first;
+      line_addr_t second;
+      read_pct = 0;
+      hold_acks = 1'b1;
+      claim_mask = 1;
+      claims = gnt_count;
+      claim_pct = 100;
+      while (gnt_count == claims) @(negedge clk);
+      claim_pct = 0;
+      e = -1;
+      foreach (ref_e[k]) if (ref_e[k].used && e < 0) e = k;
+      while (!ref_e[e].sent) @(negedge clk);
+      first = ref_e[e].addr;
+      read_now(e, first, hit);
+      if (!hit) fail("read of an entry waiting for its WbAck missed");
+
+      send_ack(ack_hdr(MSG_WBACK, e, ref_e[e].gen, first), 0);
+      while (ref_e[e].used) @(negedge clk);
+      read_now(e, first, hit);
+      if (hit) fail("read of a retired entry hit");
+
+      claims = gnt_count;
+      claim_pct = 100;
+      while (gnt_count == claims) @(negedge clk);
+      claim_pct = 0;
+      if (!ref_e[e].used) fail("the retired entry was not the one claimed again");
+      read_now(e, first, hit);
+      if (hit) fail("read of a claimed entry hit the line it held before");
+
+      while (!ref_e[e].sent) @(negedge clk);
+      second = ref_e[e].addr;
+      read_now(e, first, hit);
+      if (hit) fail("read of a reused entry hit the line it held before");
+      read_now(e, second, hit);
+      if (!hit) fail("read of a reused entry missed its new line");
+
+      send_ack(ack_hdr(MSG_WBACK, e, ref_e[e].gen, second), 0);
+      hold_acks  = 1'b0;
+      claim_mask = '1;
+      read_pct   = 60;
+      wait_cycles(50);
+      foreach (ref_e[k]) begin
+        if (ref_e[k].used) fail($sformatf("entry %0d left in use", k));
+      end
+    end
 
     // reset with entries in flight
     claim_pct = 40;
@@ -553,8 +673,10 @@ module tb;
     end
     if (exp_err.size() != 0) fail($sformatf("%0d faults were never reported", exp_err.size()));
 
-    $display("claims %0d, PutM %0d, retired %0d, forward reads %0d, errors reported %0d",
-             gnt_count, putm_count, retire_count, read_count, err_count);
+    if (hit_count == 0 || miss_count == 0)
+      fail($sformatf("forward reads: %0d hits and %0d misses", hit_count, miss_count));
+    $display("claims %0d, PutM %0d, retired %0d, forward reads %0d (%0d hits), errors reported %0d",
+             gnt_count, putm_count, retire_count, read_count, hit_count, err_count);
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
     $display("PASS");
     $finish;

@@ -56,10 +56,11 @@ def apply(row, work):
         lines = handle.readlines()
     number = int(row["line"]) - 1
     if number >= len(lines) or lines[number].strip() != row["old"]:
+        # the line has moved: take the copy of its text nearest to where it was
         matches = [i for i, line in enumerate(lines) if line.strip() == row["old"]]
-        if len(matches) != 1:
+        if not matches:
             return None
-        number = matches[0]
+        number = min(matches, key=lambda i: abs(i - number))
     indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
     lines[number] = indent + row["new"] + "\n"
     with open(target, "w") as handle:

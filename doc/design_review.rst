@@ -276,3 +276,12 @@ went through the same review.
      - The home poisons every line whose data may have been lost to a cache
        reset, so readers see poison and never a stale value (home rule 9).
      - Murphi ``msg_level_reset``, ``top_reset_cache``
+   * - DR-32
+     - A forward that hit the write-back buffer reads its entry later, after
+       the home's WbAck freed it and another line claimed it, and sends that
+       line's data to the requester.
+     - serious
+     - The buffer read carries the line address and answers a hit only for a
+       live entry holding that line. A miss re-offers the forward, which then
+       finds the line gone and answers NackSD.
+     - ``wbb``, ``fwd``

@@ -85,9 +85,38 @@ the message bits (see below). The macros and their files are listed in
 Layout reads the same constraints. ``syn/pnr/config.mk`` sets the corners
 ``WC BC``, the macros' LEF and Liberty files (``ADDITIONAL_LEFS``,
 ``ADDITIONAL_LIBS``), a macro halo of 2 um and a core utilization of 40%,
-which can be overridden per run. ``syn/pnr/report.tcl`` times the routed
-design with its extracted parasitics at both corners and counts unrouted
-nets and router DRC violations.
+which can be overridden per run. A unit that needs settings of its own has
+them in ``syn/pnr/UNIT.mk``, which ``config.mk`` reads ahead of its
+defaults. ``syn/pnr/report.tcl`` times the routed design with its extracted
+parasitics at both corners and counts unrouted nets and router DRC
+violations.
+
+.. list-table:: Layout settings of ``bd_bank`` (``syn/pnr/bd_bank.mk``)
+   :header-rows: 1
+
+   * - Setting
+     - Value
+     - Reason
+   * - die (``DIE_AREA``)
+     - 660 um by 660 um, 26% of the core in cells and macros
+     - fixed, so that the macro fence can be given in microns
+   * - macro fence (``RTLMP_ARGS``)
+     - 30 um inside the core on every side
+     - leaves a ring for the port buffers and the wires to the pins
+   * - macro halo
+     - 10 um, in full on every side (``-use_full_halo``)
+     - every macro has its pins on one edge, on M4, and the pins of the
+       directory regfiles cannot be reached across a gap under 20 um
+   * - pins (``syn/pnr/pins_bd_bank.tcl``)
+     - ``fill`` and ``done`` passes on the top edge, ``fwd`` and ``wb``
+       passes on the left, the ``replay`` pass, ``fwd_data.data`` and
+       ``evt.evt`` on the right, every other port on the bottom; pins at
+       least 0.36 um apart (``PLACE_PINS_ARGS``)
+     - without constraints 5,003 of the 5,037 pins went to the top edge
+
+The pin script is read both after floorplanning (``IO_CONSTRAINTS``), so
+that the macro placer keeps clear of the pin edges, and just before pin
+placement (``PRE_IO_PLACEMENT_TCL``).
 
 Synthesis results
 -----------------
@@ -261,8 +290,8 @@ layout unit by unit.
 Layout results
 --------------
 
-Layout was run on units of the full build. Figures are for the routed
-design with extracted parasitics.
+Layout was run on units of the full build by ``make pnr-UNIT``. Figures are
+for the routed design with extracted parasitics.
 
 .. list-table::
    :header-rows: 1
@@ -281,26 +310,69 @@ design with extracted parasitics.
      - +9.8
      - 0
      - 0
-   * - ``bd_bank``, 25%
-     - not timed
-     - not timed
-     - not timed
-     - not timed
-     - not counted
-     - 429
+   * - ``bd_bank``
+     - +55.4
+     - +36.8
+     - +415.0
+     - -22.8
+     - 0
+     - 0
 
 ``bd_wbb`` has 38,781 standard cells (16,061 of them buffers for repair),
-three macros and a core of 18,262 um2; layout took under four minutes on
+three macros and a core of 18,262 um2. Layout took under four minutes on
 four threads.
 
-``bd_bank`` does not close. At a core utilization of 40% (die of 539 um)
-the router left 869 DRC violations, and at 25% (die of 681 um) 429 (Metal
-Spacing 177, end-of-line rules 127, Short 98, Corner Spacing 24, Cut Spacing
-3). At both sizes they lie in one spot near the top edge, where the standard
-cells and the pins of the 5,037 port bits crowd between the macros, so
-extraction stopped and the bank has no sign-off timing. Pin constraints that
-spread the wide pass and line ports over the edges clear of the macros are
-the next step.
+``bd_bank`` has 93,899 standard cells (32,756 of them buffers, 22,695 for
+hold), 40 macros and a core of 432,738 um2. Layout took about seven minutes
+on four threads. It routes clean and meets setup at both corners, but fails
+sign-off on hold at BC by 22.8 ps (total -87.8 ps). Every register and
+macro input meets hold at BC (worst +15.4 ps), and the misses are at outputs.
+
+.. list-table:: Hold at BC of ``bd_bank``
+   :header-rows: 1
+
+   * - Output
+     - Required (ps)
+     - Arrival (ps)
+     - Slack (ps)
+   * - ``evt.evt[133]``
+     - 535.3
+     - 512.5
+     - -22.8
+   * - ``evt.evt[92]``
+     - 535.3
+     - 513.7
+     - -21.6
+   * - ``rsp.wr_line[349]``
+     - 535.3
+     - 520.7
+     - -14.6
+   * - ``evt.evt[43]``
+     - 535.3
+     - 523.5
+     - -11.8
+   * - ``evt.evt[30]``
+     - 535.3
+     - 527.7
+     - -7.6
+
+The required time is the latency that the port clock ``clk_ports`` takes
+from the clock tree. The layout tool gives a virtual clock one latency for
+all corners, that of the slow tree, and warns that ports then read worse
+than they are. Against the faster tree at BC, a register that drives an
+output with little logic after it misses hold. A second run with a hold
+margin of 40 ps (``HOLD_SLACK_MARGIN``) did not clear them and moved the
+worst to ``fwd_data.data[116]`` at -25.7 ps, so the margin was not kept. The miss is one of the port clock, not of the RTL, and the fix
+belongs with the hook that aligns ``clk_ports`` (a latency per corner). A
+delay cell on each of these outputs would also close it.
+
+Earlier runs of ``bd_bank`` did not route. With halos of 2 um, at core
+utilizations of 40% and 25%, the router left 869 and 429 DRC violations,
+and with the pins spread and halos of 6 um that the macro placer narrowed,
+1,385 and then 524. Every run placed them on M4 at the pin edges of the
+directory regfiles (``fakeregfile_128x64``), where these faced another
+macro across 2 to 17 um. The settings of the table above keep 20 um or more
+in front of every pin edge.
 
 Equivalence
 -----------
@@ -314,4 +386,7 @@ Not run
 -------
 
 Layout of the whole top, of the reduced build and of the units other than
-``bd_wbb`` and ``bd_bank`` was not run. Hold is not timed in synthesis.
+``bd_wbb`` and ``bd_bank`` (``bd_core_egress`` and ``bd_rac`` among them)
+was not run. The routed netlist of ``bd_bank`` was not checked for
+equivalence, because the unit does not yet pass sign-off. Hold is not timed
+in synthesis.

@@ -2,6 +2,9 @@ PNR_CONFIG_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 SYN_DIR := $(abspath $(PNR_CONFIG_DIR)/..)
 include $(SYN_DIR)/asap7.mk
 
+# settings of one unit, ahead of the defaults below
+-include $(PNR_CONFIG_DIR)/$(PNR_TOP).mk
+
 export PLATFORM = asap7
 
 # the top and its netlist come from the project's Makefile
@@ -15,7 +18,7 @@ export SDC_FILE = $(SYN_DIR)/bd_l2.sdc
 export ADDITIONAL_LEFS = $(MACRO_LEFS)
 export ADDITIONAL_LIBS = $(MACRO_LIBS)
 export GDS_ALLOW_EMPTY = fake.*
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO ?= 2 2
 
 # corners
 export CORNER = WC

@@ -24,11 +24,15 @@ Targets and tests
        the cycle the data arrives are served. The testbench itself spends
        about 124 of the 128 cycles an ID may take, so the budget leaves
        almost no room.
-   * - Layout closes for ``bd_wbb`` only (``make pnr``).
-     - ``bd_bank`` routes with 429 DRC violations at 25% utilization, all
-       where its 5,037 port bits crowd between the macros, and has no sign-off
-       timing. No other unit and neither whole build has been laid out. The
-       full design (829,473 cells) is far past the size the flow takes whole.
+   * - Layout signs off for ``bd_wbb`` only (``make pnr``).
+     - Two attempts were made on ``bd_bank``. The second routes with no DRC
+       violation and meets setup at both corners and hold at the slow corner,
+       but misses hold at the fast corner by 22.8 ps (total -87.8 ps) on five
+       outputs. Every register and macro input meets hold. The port clock
+       gets the slow corner's tree latency at both corners, which is the
+       likely cause. No other unit and neither whole build has been laid out.
+       The full design (829,473 cells) is far past the size the flow takes
+       whole.
    * - Equivalence is proved for ``bd_wbb`` only (``make equiv``,
        ``make equiv-routed``).
      - No other unit has been run.
@@ -63,6 +67,16 @@ Design weaknesses
      - A replayed request more than eight attempts old can be taken as new.
        ``top_review_b`` replays only the last eight attempts.
 
+   * - The forward handler picks write-back buffer reads by lowest entry.
+     - A forward with a high entry number could wait behind a steady stream
+       of lower ones. No test has shown it.
+   * - The elaboration check warns that four array reads can pass the end of
+       their arrays (``bd_bank``, ``bd_bank_arb``, the RAM wrappers' row
+       select).
+     - The indices come from encoders that stay in range when they are used,
+       but the synthesis tool cannot prove it, and a netlist may give any
+       value there.
+
 Verification gaps
 -----------------
 
@@ -81,3 +95,11 @@ Verification gaps
        Verilator.
      - Coverage therefore builds it once and runs every test from the same
        binary.
+   * - The RAC's rule that a fill waits for its victim is checked by its unit
+       test only.
+     - No assertion in ``bd_rac_chk`` holds it in the top-level tests.
+   * - The testbench declares no cover points.
+     - Coverage is measured on lines and branches only.
+   * - The core egress reservation has no formal proof.
+     - Its proof did not finish within 15 minutes at full size and was left
+       out of ``make formal``.

@@ -91,6 +91,26 @@ module bd_rac_chk
   a_filling_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(rac_filling));
 
+  // victims seen out on the event buses, kept apart from the unit's own flags
+  logic [NUM_RAC-1:0] out_seen_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) out_seen_q <= '0;
+    else begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (ev_valid[b] && ev[b].kind == EVT_EVICT_DONE) out_seen_q[ev[b].rac] <= 1'b1;
+      end
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (ev_valid[b] && ev[b].kind == EVT_MISS) out_seen_q[ev[b].trk] <= !ev[b].victim_valid;
+      end
+    end
+  end
+
+  // a fill writes the way its victim held, so it waits until the victim is out
+  a_fill_after_victim :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (fill_valid != '0) |-> out_seen_q[fill_pass.rac]);
+
   a_err_source :
   assert property (@(posedge clk) disable iff (!rst_n)
     err_valid |-> err_source == ERR_SRC_RAC && err_syndrome != SYN_NONE);

@@ -95,9 +95,6 @@ Verification gaps
        Verilator.
      - Coverage therefore builds it once and runs every test from the same
        binary.
-   * - The RAC's rule that a fill waits for its victim is checked by its unit
-       test only.
-     - No assertion in ``bd_rac_chk`` holds it in the top-level tests.
    * - The testbench declares no cover points.
      - Coverage is measured on lines and branches only.
    * - The core egress reservation has no formal proof.

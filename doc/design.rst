@@ -470,3 +470,28 @@ trip after the PutM, so its 16 entries carry about 0.13 dirty evictions a
 cycle. Fills at 0.5 line a cycle therefore stall on evictions once more than
 about a quarter of the victims are dirty. This is a limit of the
 specification, not of the implementation.
+
+Timing
+------
+
+``make synth`` synthesizes the full build at 384 MHz at the slow corner, and
+``synthesis.rst`` lists its figures and paths. The worst paths of the full
+build are these, by the synthesis estimate of the layout:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Slack
+   * - tracker entry state to the bank's P2 victim address (lock lookup,
+       victim choice and tag select in P1)
+     - +19 ps
+   * - fabric RSP input to the fabric-in syndrome register (CRC and checks)
+     - +85 ps
+   * - ``rst_n`` to ``apb_prdata`` and ``core_req_ready``
+     - +169 ps
+
+The CRC networks meet only because synthesis rebuilds them as balanced parity
+trees, and the egress reservation of one bank decides the next bank's grant
+in the same cycle, which meets only after buffering. Both are listed in
+``known_issues.rst`` with their RTL fixes.

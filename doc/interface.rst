@@ -477,17 +477,20 @@ rules, which the cluster depends on.
    range), and a PutM only if it is newer than the last PutM from that
    cluster and buffer entry. An Unblock or forward answer counts only if it
    matches the open transaction. Any other message is dropped and logged.
-9. On ClusterReset the home ends every transaction with that cluster,
-   removes it as sharer and owner, restarts the cluster's forward sequence at
-   0, and answers ClusterResetAck with the epoch of the ClusterReset. The data
-   of every line that the cluster held in E or M, or was acquiring in a
-   transaction that had sent it data, is lost, so the home marks that line
-   poisoned in memory. A forward to that cluster that is still unanswered
-   counts as answered with NackSD, and its requester is served the poisoned
-   line with the state the forward would have granted (S for FwdGetS), unless
-   the requester's Unblock has already arrived, in which case the data it
-   received stands. A ClusterReset with an epoch the home has already processed is
-   acknowledged and otherwise ignored.
+9. On ClusterReset the home removes the cluster as sharer and owner,
+   restarts its forward sequence at 0, and answers ClusterResetAck with the
+   epoch of the ClusterReset. A transaction with another requester that
+   waits for the reset cluster's answer to a forward counts that answer as
+   NackSD, and its requester is served the line poisoned, with the state the
+   forward would have granted (S for FwdGetS, M for FwdGetX), unless its
+   Unblock has already arrived, in which case the data it received stands. A
+   transaction that the reset cluster requested stops waiting for its Unblock
+   but still waits for the other clusters' answers, and then ends. The data of
+   a line that the cluster held in E or M, and of a line whose transaction
+   for it had sent it data (Data or GrantX from the home, or FwdAck from the
+   owner), is lost, so the home marks that line poisoned in memory when its
+   transaction ends, or at once if none is open. A ClusterReset with an epoch
+   the home has already processed is acknowledged and otherwise ignored.
 
 A cache reset therefore never lets another cluster read a stale value of a
 line the reset cluster may have written. It reads the line poisoned instead,

@@ -39,7 +39,8 @@ Files
    * - ``model/Makefile``
      - builds and runs the checkers; ``msg_level_replay_home``,
        ``msg_level_replay_fwd`` and ``msg_level_reset`` are ``msg_level.m`` with
-       other constants
+       other constants, and ``compose_abstract_reset`` is
+       ``compose_abstract.m`` with one cache reset
 
 Message-level model
 -------------------
@@ -47,7 +48,11 @@ Message-level model
 Message and state names are those of ``bd_pkg`` (``MSG_GETS``, ``RSP_DATAE``,
 ``SRSP_WBDATA``, ``CL_M`` and so on), and message kinds and granted states keep
 their ``bd_pkg`` encodings, so a trace reads against the interface description.
-Data is one bit. The ghost variable ``latest`` holds the value of the last store.
+Data is one bit with a poison bit, and the two travel together through the core
+channels, L1s, L2s, write-back buffers, fabric messages and memory. A store
+writes the whole line and clears the poison. The ghost variable ``latest`` holds
+the value of the last store. The ghost flag ``lost`` is set when the home poisons
+the line and cleared by the next store.
 
 L1
   MESI. Clean lines are dropped silently. A modified line is written back with
@@ -77,8 +82,10 @@ Home
   after a forward, the owner's answer. Invalidation acks are collected at the
   home. ``NackSD`` makes the home serve the requester from memory, and an ``Upg``
   from a non-sharer is served as ``GetX``. The owner of record changes when the
-  transaction ends. Every ``PutM`` is answered with ``WbAck`` at once, by the
-  rules of the decisions below.
+  transaction ends. Every ``PutM`` is answered with ``WbAck`` at once. A ``PutM``
+  from the requester of the open transaction writes memory. One from the owner of
+  record writes memory too, unless the requester's own ``PutM`` has already
+  arrived. Every other ``PutM`` is stale.
 
 Fabric
   Unordered. Messages are kept packed and sorted in an array, so that the order
@@ -100,7 +107,9 @@ handled explicitly:
   memory,
 * an ``Upg`` from a core or cluster that lost its shared copy is served with
   data,
-* a copy of a request, ``PutM`` or forward is dropped by the sequence checks.
+* a copy of a request, ``PutM`` or forward is dropped by the sequence checks,
+* a second ``Data`` for one request, which a cache reset of the forward's target
+  can cause, is dropped.
 
 Properties
 ~~~~~~~~~~
@@ -116,8 +125,10 @@ Properties
      - a cluster in E or M excludes every other cluster holding the line
    * - data value
      - every valid L1 copy, and every abstracted cluster's copy, holds ``latest``
+       or is poisoned, and a poisoned copy is allowed only while ``lost`` is set
    * - memory
-     - memory holds ``latest`` while the home is idle and no cluster owns the line
+     - while the home is idle and no cluster owns the line, memory holds
+       ``latest`` or is poisoned, and poisoned only while ``lost`` is set
    * - inclusion
      - an L1 copy implies the L2 holds the line with the core's sharer bit, and
        E or M in an L1 implies E or M in the L2 with the L1-exclusive flag
@@ -149,28 +160,58 @@ flight. The hardware counters are wide enough that this bound is not needed.
 Cache reset
 ~~~~~~~~~~~
 
-The ``msg_level_reset`` variant lets one cluster take one cache reset at any
-time. The reset clears the cluster's L2, tracker, RAC, write-back buffer and
-forward entry, advances its epoch and sends ``ClusterReset`` with the new
+The ``msg_level_reset`` variant lets cluster 1 take one cache reset at any
+time. Cluster 0 is not reset, because the two whole clusters behave alike.
+``compose_abstract_reset`` does the same for cluster 2 of three abstracted
+clusters. The reset clears the cluster's L2, trackers, RAC, write-back buffer
+and forward entry, advances its epoch and sends ``ClusterReset`` with the new
 epoch. Core request ports stay closed until the ``ClusterResetAck`` carrying
 that epoch returns. The cluster's L1s are reset with it, because the lines they
 hold are no longer in the directory and an L1 left valid would break inclusion.
 
-A cluster drops every message whose epoch is not its own. Messages from the
-home carry the epoch the home holds for the destination, and data from an owner
+A cluster drops every message whose epoch is not its own. Messages from the home
+carry the epoch the home holds for the destination, and data from an owner
 carries the requester's epoch, which the forward brings. The home drops every
 message from a cluster whose epoch differs from the one it holds, except
-``ClusterReset`` itself. On ``ClusterReset`` the home takes the new epoch,
-restarts the cluster's sequence numbers, removes it as sharer and owner, counts
-its missing ``InvAck`` as received, no longer waits for its ``Unblock`` and
-records no copy for it when the transaction ends, serves the requester of a
-forward that went to it from memory, and answers ``ClusterResetAck``.
+``ClusterReset`` itself. A message that is dropped on arrival has no effect
+whenever it arrives, so the model does not keep it. A message to the reset
+cluster under its old epoch is never posted, and the old messages from the
+cluster are removed when the home takes the ``ClusterReset``. Old messages that
+reach the home before the ``ClusterReset`` are acted on as usual.
 
-The loss of data that the specification accepts is followed by a ghost flag.
-It is set when the reset cluster held the only copy of the latest store, or
-when a line on its way to the reset cluster is dropped as stale, and the value
-checks are suspended until the next store, or until every copy and every data
-message agrees with memory after the ``ClusterReset``.
+On ``ClusterReset`` the home takes the new epoch, restarts the cluster's
+sequence numbers, removes it as sharer and owner and answers
+``ClusterResetAck``. What it does with the line depends on the part the cluster
+had in it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - reset cluster
+     - home
+   * - owner of record, no transaction open
+     - poisons memory
+   * - target of a forward not yet answered
+     - counts the forward as answered with ``NackSD``, poisons memory and sends
+       the requester the poisoned line, with grant S for a ``FwdGetS`` and M for
+       a ``FwdGetX``
+   * - sharer with an ``Inv`` not yet answered
+     - counts the ``InvAck`` as received
+   * - requester of the open transaction
+     - no longer waits for its ``Unblock`` but still waits for the answers of
+       the other clusters, and poisons memory when the transaction ends if it
+       sent the requester ``Data`` or ``GrantX`` or its owner answered
+       ``FwdAck``
+
+A target that has already answered its forward no longer holds the line in E or
+M, so its reset poisons nothing, and one that answered a ``FwdGetS`` is not
+recorded as a sharer when the transaction ends. Once the home has answered for a target, the
+requester can receive two ``Data`` messages for one request, the owner's and the
+home's. It keeps the one that arrives first and drops the other, which no longer
+matches its RAC entry. The model removes the second when the first is taken. It
+also leaves out the home's ``Data`` if the requester has already sent its
+``Unblock``, because its one-bit tags could not tell that ``Data`` from the
+answer to a later request. The reasons for these rules are decisions 10 to 12.
 
 Compositional models
 --------------------
@@ -182,7 +223,10 @@ forward handler, so all that the home and the other clusters see of it is
 exact. It loses its L1s, trackers and core channels. Their effect on the L2 is
 replaced by over-approximating rules: the cluster may miss at any time (``GetS``
 or ``GetX`` from I, ``Upg`` from S), may take L1 data into its L2 (a
-``WbData`` or ``SnpAckData``) with any value, and may evict the line.
+``WbData`` or ``SnpAckData``) with any value and no poison, may turn E into M
+with its own data (an L1 that took ``DataM`` and wrote it back unchanged), and
+may evict the line. The compositional models have no cache reset, so their
+lines are never poisoned.
 
 .. list-table::
    :header-rows: 1
@@ -195,6 +239,11 @@ or ``GetX`` from I, ``Upg`` from S), may take L1 data into its L2 (a
      - the home and fabric
      - clusters 0, 1 and 2
      - inter-cluster ownership and data with three clusters, progress
+   * - ``compose_abstract_reset``
+     - the home and fabric
+     - clusters 0, 1 and 2, cluster 2 reset once
+     - the home's reset rules with three clusters, such as a reset while two
+       sharers are being invalidated
    * - ``compose_detail``
      - cluster 0 with two L1s, the home and fabric
      - cluster 1
@@ -225,7 +274,8 @@ Lemmas
      - While a ``WbData`` (or ``SnpAckData``) from core k is queued on SRSP or
        is accepted, the directory entry of the line is in E or M with sharer
        bit k and the L1-exclusive flag set.
-     - the rule "abstract cluster takes L1 data" in both abstracted protocols
+     - the rules "abstract cluster takes L1 data" and "abstract cluster takes
+       unmodified L1 data" in both abstracted protocols
      - ``compose_abstract`` without the lemma: an abstracted cluster in I writes
        the line, and memory no longer holds the latest store (one step, 8
        states). The lemma is checked on cluster 0 in ``compose_detail``.
@@ -280,8 +330,8 @@ victim is not in this model.
 Results
 -------
 
-Measured on the 8-core development machine with rumur's default thread count,
-while other jobs loaded it, so the times are upper bounds.
+Measured on the 8-core development machine with ``--threads 3`` in
+``RUMUR_FLAGS``, while other jobs loaded it, so the times are upper bounds.
 
 .. list-table::
    :header-rows: 1
@@ -292,52 +342,56 @@ while other jobs loaded it, so the times are upper bounds.
      - run time
    * - ``msg_level``
      - 2 clusters, 1 L1 each, no copies, with progress
-     - 429,346
-     - 23 s
+     - 425,818
+     - 18 s
+   * - ``msg_level_reset``
+     - as above, one cache reset of cluster 1, with progress
+     - 1,797,388
+     - 83 s
    * - ``msg_level_replay_home``
      - as above, one copied request or ``PutM``, no progress check
-     - 3,800,848
-     - 160 s
+     - 3,765,952
+     - 71 s
    * - ``msg_level_replay_fwd``
      - as above, one copied forward, no progress check
-     - 4,537,896
-     - 128 s
+     - 4,506,528
+     - 85 s
    * - ``compose_abstract``
      - home, 3 abstracted clusters, with progress
-     - 882,626
-     - 37 s
+     - 881,618
+     - 24 s
+   * - ``compose_abstract_reset``
+     - as above, one cache reset of cluster 2, no progress check
+     - 4,582,796
+     - 132 s
    * - ``compose_detail``
      - cluster 0 with 2 L1s, 1 abstracted cluster, no progress check
-     - 1,377,190
-     - 56 s
+     - 1,372,242
+     - 38 s
    * - ``bank_pipe``
      - 1 bank, 2 cores, 1 line, with progress
      - 424,362
-     - 9 s
-   * - ``msg_level_reset``
-     - 2 clusters, 1 L1 each, one cache reset, no progress check
-     - fails (``model_reset_forward_target``) after 17,000 to 116,000 states,
-       depending on the order the threads take
-     - under 1 s
+     - 11 s
 
-A whole ``make model`` took 14 minutes, compilation included. The checkers use
-little more than one core for most of a run, so a 2-core machine takes about
-the same time. The replay variants and ``compose_detail`` leave out the
+A whole ``make model`` took 18 minutes, more than half of it compiling. The
+replay variants, ``compose_abstract_reset`` and ``compose_detail`` leave out the
 progress check to stay within five minutes.
+A first ``msg_level_reset`` that let either cluster be reset and kept the stale
+messages in the fabric had explored 22 million states in 11 minutes when it was
+stopped.
 
 Decisions
 ---------
 
 The specification left these points open or had to be changed.
 
-1. While the home waits for the answer to a forward, a ``PutM`` from the
-   forward's target (the owner of record) writes memory, unless the
-   requester's own ``PutM`` has already arrived. The owner's ``WbAck`` can free
-   its write-back buffer before the forward reaches it, and the forward is then
-   answered ``NackSD`` and served from memory. A ``PutM`` from the old owner
-   that arrives after the requester's, or after the transaction has ended, does
-   not write memory, because it would overwrite newer data. This changes the
-   rule that ignored every later ``PutM`` from the old owner.
+1. A ``PutM`` from the owner of record writes memory also while a transaction
+   is open, unless the requester's own ``PutM`` has already arrived. The
+   owner's ``WbAck`` can free its write-back buffer before the forward reaches
+   it, and the forward is then answered ``NackSD`` and served from memory. A
+   ``PutM`` from the old owner that arrives after the requester's, or after the
+   transaction has ended, does not write memory, because it would overwrite
+   newer data.
 2. While busy, the home accepts a ``PutM`` from the current requester if it was
    granted E or M. It writes memory and leaves the line unowned when the
    transaction ends. A ``PutM`` from a requester granted S is an error.
@@ -358,8 +412,25 @@ The specification left these points open or had to be changed.
    the head of the wait list is examined again after every decode, so a
    ``GrantAck`` that frees the line between the lookup and the decode does not
    leave the pass waiting.
-9. A cache reset also resets the cluster's L1s, and a line that a forward was
-   moving to the reset cluster is lost with it (this is open, see below).
+9. A cache reset also resets the cluster's L1s.
+10. When the home counts a forward to the reset cluster as answered with
+    ``NackSD``, it grants S for a ``FwdGetS``, not E as after a real
+    ``NackSD`` (decision 4). The owner may have sent the requester its line
+    with grant S before the reset, and the requester keeps whichever ``Data``
+    arrives first, so a grant of E could leave the home recording an owner that
+    holds S. Its next forward would then meet a line held shared.
+11. A transaction whose requester is reset is not ended at once. It still
+    waits for the answers of the other clusters, because an owner that has not
+    yet seen its ``FwdGetX`` still holds the line and can go on storing. The
+    home poisons the line when the transaction ends, not at the
+    ``ClusterReset``, so that a store the owner makes in between, which the
+    ``FwdGetX`` then carries to the reset cluster, is counted as lost.
+12. The data a reset requester was acquiring counts as sent to it when the home
+    sent ``Data`` or ``GrantX``, or the owner answered ``FwdAck``. A
+    ``GrantX`` carries no data but lets the cluster store, and a ``FwdAck``
+    means the owner's line went to the requester. The model also passes when
+    ``Data`` with grant S does not poison the line, so that case is poisoned
+    only because the specification asks for it.
 
 Counterexamples
 ---------------
@@ -403,18 +474,28 @@ Each counterexample is kept as a scenario in ``dv/tests/cases/``.
      - ``msg_level_reset``
      - A ``GetX`` sent before the reset reaches the home before the
        ``ClusterReset``. Its ``FwdGetX`` moves the other cluster's dirty line to
-       the reset cluster, which drops it as stale, so a store of a cluster that
-       was never reset is lost.
-     - Open. The model counts it as accepted loss (decision 9) so that it can go
-       on.
+       the reset cluster, which drops it as stale, and memory keeps an old
+       value that it does not mark.
+     - decision 12 (``FwdAck``)
    * - ``model_reset_forward_target``
      - ``msg_level_reset``
-     - The owner answers ``FwdGetS`` and is reset before its ``ShWb`` arrives.
-       On ``ClusterReset`` the home serves the requester from memory as well,
-       the requester can install either data, and the home records E where the
-       requester may hold S with a newer value. A later ``Upg`` is then served
-       from stale memory.
-     - Open. ``msg_level_reset`` fails here.
+     - The owner answers ``FwdGetS`` with grant S and is reset before its
+       answer reaches the home. The home served the requester with grant E and
+       recorded it as owner while it held S, and the next ``FwdGetS`` met a
+       line held shared.
+     - decision 10
+   * - ``model_reset_upgrade_granted``
+     - ``msg_level_reset``
+     - The reset cluster was granted its ``Upg`` with ``GrantX`` and stored
+       before its ``Unblock`` reached the home. No data had been sent to it, so
+       the home did not poison the line, and memory kept the old value.
+     - decision 12 (``GrantX``)
+   * - ``model_reset_late_owner_store``
+     - ``msg_level_reset``
+     - With the line poisoned at the ``ClusterReset`` of the requester, the
+       owner stores before the ``FwdGetX`` reaches it, and that store goes to
+       the reset cluster and is lost after the poisoning.
+     - decision 11
 
 Scenario format
 ~~~~~~~~~~~~~~~
@@ -450,35 +531,22 @@ cluster and name only the core).
    * - ``expect TEXT``
      - what the specification requires at that point
 
-Open questions
---------------
-
-Both reset counterexamples need a decision in the specification, and
-``make model`` fails on ``msg_level_reset`` until then.
-
-* A stale request from the reset cluster. The cluster could return exclusive
-  data that arrives with its old epoch to the home (a ``PutM`` under the new
-  epoch, written to memory if no owner has been recorded since), or the
-  specification could state that a line being moved to a cluster when it is
-  reset is lost.
-* A forward answer in flight from the reset cluster. If the specification
-  bounds fabric delivery below the 256-cycle directory sweep, every answer sent
-  before the reset reaches the home before ``ClusterReset``, and serving the
-  requester from memory is then safe. Without such a bound the home cannot tell
-  whether the requester will also get the owner's data. The model has no time
-  bound and cannot show the first option.
-
 Left out
 --------
 
-* Only one cache reset of one cluster is checked, and the register reset is not
-  modelled.
+* Only one cache reset is checked, of cluster 1 in ``msg_level_reset`` and of
+  an abstracted cluster in ``compose_abstract_reset``. The ``ClusterReset`` is
+  never lost or sent again, and the register reset is not modelled.
+  ``compose_detail`` and the bank model have no cache reset, so a reset of a
+  cluster with two L1s is not checked.
 * Escalation and the home's reservation for the oldest escalated requester are
   abstracted to a free retry delay. Starvation is not checked.
 * Merging of reads onto a pending ``GetS`` is not modelled. A second reader
   waits in the wait list.
-* CRC, poison, ECC and the error log are not modelled. Copies of responses are
-  not injected.
+* CRC, ECC and the error log are not modelled, so poison comes only from a
+  cache reset, never from a data error. Every store writes the whole line, and a
+  partial store to a poisoned line is not modelled. Copies of responses are not
+  injected.
 * One line address only, so inclusion victims of other lines and the
   write-back buffer full case are outside the message-level model. The bank
   model has no victim eviction and no write-back buffer.

@@ -6,9 +6,8 @@ CFLAGS ?= -O2 -mcx16
 RUMUR_FLAGS ?= --pack-state off
 
 # each protocol model is its constants followed by the shared protocol
-# msg_level_reset still fails (see doc/protocol_model.rst), so it runs last
-MODELS := msg_level msg_level_replay_home msg_level_replay_fwd compose_abstract compose_detail bank_pipe \
-          msg_level_reset
+MODELS := msg_level msg_level_reset msg_level_replay_home msg_level_replay_fwd compose_abstract \
+          compose_abstract_reset compose_detail bank_pipe
 
 .PHONY: all clean
 .SECONDARY:
@@ -26,8 +25,11 @@ $(BUILD)/msg_level_replay_fwd.m: msg_level.m protocol.m | $(BUILD)
 	    -e 's/CHECK_PROGRESS: true;/CHECK_PROGRESS: false;/' msg_level.m | cat - protocol.m > $@
 
 $(BUILD)/msg_level_reset.m: msg_level.m protocol.m | $(BUILD)
+	sed -e 's/RESET_BUDGET: 0;/RESET_BUDGET: 1;/' msg_level.m | cat - protocol.m > $@
+
+$(BUILD)/compose_abstract_reset.m: compose_abstract.m protocol.m | $(BUILD)
 	sed -e 's/RESET_BUDGET: 0;/RESET_BUDGET: 1;/' -e 's/CHECK_PROGRESS: true;/CHECK_PROGRESS: false;/' \
-	    msg_level.m | cat - protocol.m > $@
+	    compose_abstract.m | cat - protocol.m > $@
 
 $(BUILD)/%.m: %.m protocol.m | $(BUILD)
 	cat $< protocol.m > $@

@@ -65,6 +65,7 @@ type
     seq: tag_t;
     grant: grant_t;
     data: value_t;
+    poison: boolean;
     epoch: epoch_t;
     req_epoch: epoch_t;
   end;
@@ -72,6 +73,7 @@ type
   rsp_t: record
     op: rsp_op_e;
     data: value_t;
+    poison: boolean;
   end;
 
   snp_t: record
@@ -83,6 +85,7 @@ type
   srsp_t: record
     op: srsp_op_e;
     data: value_t;
+    poison: boolean;
     snooper: snooper_e;
     trk: core_t;
   end;
@@ -100,6 +103,7 @@ type
   l1_t: record
     state: l1_state_e;
     data: value_t;
+    poison: boolean;
     pending: req_op_e;
     writeback: boolean;
   end;
@@ -124,6 +128,7 @@ type
   wbb_t: record
     valid: boolean;
     data: value_t;
+    poison: boolean;
     seq: tag_t;
   end;
 
@@ -145,6 +150,7 @@ type
   l2_t: record
     state: cl_state_e;
     data: value_t;
+    poison: boolean;
     sharers: core_vec_t;
     l1_excl: boolean;
     trk: array [core_t] of trk_t;
@@ -163,6 +169,7 @@ type
     owner: cluster_t;
     sharers: array [cluster_t] of boolean;
     memory: value_t;
+    poison: boolean;
     busy: boolean;
     requester: cluster_t;
     kind: msg_kind_t;
@@ -173,6 +180,7 @@ type
     target: cluster_t;
     await_inv: array [cluster_t] of boolean;
     owner_keeps_copy: boolean;
+    granted: boolean;
     requester_put: boolean;
     requester_gone: boolean;
     last_request: array [cluster_t] of tag_t;
@@ -190,9 +198,9 @@ var
   latest: value_t;
   replays_left: 0..REPLAY_BUDGET;
   resets_left: 0..RESET_BUDGET;
-  -- ghost: a cache reset lost the only copy of the latest store
-  data_lost: boolean;
-  -- ghost: after a reset the requester may get data from both the old owner and memory
+  -- ghost: the home poisoned the line after a cache reset, and no store has followed
+  lost: boolean;
+  -- after a reset the requester may get data from both the old owner and the home
   extra_data: array [cluster_t] of boolean;
 
 -- fabric
@@ -207,12 +215,13 @@ begin
   if a.grant != b.grant then return a.grant < b.grant; endif;
   if a.epoch != b.epoch then return a.epoch < b.epoch; endif;
   if a.req_epoch != b.req_epoch then return a.req_epoch < b.req_epoch; endif;
+  if a.poison != b.poison then return b.poison; endif;
   return a.data < b.data;
 end;
 
 -- Messages are kept packed and sorted, so the slot order of the unordered fabric
 -- adds no states.
-procedure post(m: fab_msg_t);
+procedure post_any(m: fab_msg_t);
 var count: 0..FABRIC_SLOTS;
     i: 0..FABRIC_SLOTS;
     swap: fab_msg_t;
@@ -247,6 +256,7 @@ begin
   fabric[s].seq := 0;
   fabric[s].grant := 0;
   fabric[s].data := 0;
+  fabric[s].poison := false;
   fabric[s].epoch := 0;
   fabric[s].req_epoch := 0;
 end;
@@ -273,6 +283,7 @@ begin
   m.seq := 0;
   m.grant := 0;
   m.data := 0;
+  m.poison := false;
   m.epoch := 0;
   m.req_epoch := 0;
   return m;
@@ -287,6 +298,26 @@ begin
   else
     return false;
   endswitch;
+end;
+
+-- A message to a cluster under an epoch it has left is dropped on arrival whenever it
+-- arrives, so it is never posted.
+procedure post(m: fab_msg_t);
+begin
+  if to_home(m.kind) | m.epoch = l2[m.cluster].epoch then
+    post_any(m);
+  endif;
+end;
+
+-- drop messages of the old epoch in flight to or from the reset cluster
+procedure drop_stale(c: cluster_t; towards_home: boolean);
+begin
+  for s := FABRIC_SLOTS - 1 to 0 by -1 do
+    if fabric[s].valid & fabric[s].cluster = c & to_home(fabric[s].kind) = towards_home &
+       fabric[s].kind != MSG_CLRESET & fabric[s].epoch != l2[c].epoch then
+      drop_slot(s);
+    endif;
+  endfor;
 end;
 
 function is_request(kind: msg_kind_t): boolean;
@@ -342,24 +373,26 @@ begin
   post(m);
 end;
 
-procedure post_shwb(c: cluster_t; r: cluster_t; tag: tag_t; v: value_t);
+procedure post_shwb(c: cluster_t; r: cluster_t; tag: tag_t; v: value_t; p: boolean);
 var m: fab_msg_t;
 begin
   m := fresh(MSG_SHWB, c);
   m.requester := r;
   m.tag := tag;
   m.data := v;
+  m.poison := p;
   m.epoch := l2[c].epoch;
   post(m);
 end;
 
-procedure post_putm(c: cluster_t; seq: tag_t; v: value_t);
+procedure post_putm(c: cluster_t; seq: tag_t; v: value_t; p: boolean);
 var m: fab_msg_t;
 begin
   retire_copies(false, MSG_PUTM, c, seq);
   m := fresh(MSG_PUTM, c);
   m.seq := seq;
   m.data := v;
+  m.poison := p;
   m.epoch := l2[c].epoch;
   post(m);
 end;
@@ -397,13 +430,14 @@ begin
 end;
 
 -- data to requester c, from the home or from the owning cluster
-procedure post_data(c: cluster_t; grant: grant_t; tag: tag_t; v: value_t; epoch: epoch_t);
+procedure post_data(c: cluster_t; grant: grant_t; tag: tag_t; v: value_t; p: boolean; epoch: epoch_t);
 var m: fab_msg_t;
 begin
   m := fresh(MSG_DATA, c);
   m.grant := grant;
   m.tag := tag;
   m.data := v;
+  m.poison := p;
   m.epoch := epoch;
   post(m);
 end;
@@ -500,7 +534,7 @@ end;
 
 -- core channels
 
-procedure push_rsp(c: cluster_t; k: core_t; op: rsp_op_e; v: value_t; has_data: boolean);
+procedure push_rsp(c: cluster_t; k: core_t; op: rsp_op_e; v: value_t; poison: boolean; has_data: boolean);
 begin
   alias p: port[c][k] do
     if p.rsp_count = RSP_SLOTS then
@@ -509,6 +543,7 @@ begin
     p.rsp[p.rsp_count].op := op;
     if has_data then
       p.rsp[p.rsp_count].data := v;
+      p.rsp[p.rsp_count].poison := poison;
     endif;
     p.rsp_count := p.rsp_count + 1;
   endalias;
@@ -527,7 +562,7 @@ begin
   endalias;
 end;
 
-procedure push_srsp(c: cluster_t; k: core_t; op: srsp_op_e; v: value_t; has_data: boolean;
+procedure push_srsp(c: cluster_t; k: core_t; op: srsp_op_e; v: value_t; poison: boolean; has_data: boolean;
                     snooper: snooper_e; t: core_t; is_snoop: boolean);
 begin
   alias p: port[c][k] do
@@ -537,6 +572,7 @@ begin
     p.srsp[p.srsp_count].op := op;
     if has_data then
       p.srsp[p.srsp_count].data := v;
+      p.srsp[p.srsp_count].poison := poison;
     endif;
     if is_snoop then
       p.srsp[p.srsp_count].snooper := snooper;
@@ -714,20 +750,27 @@ end;
 
 -- remote access cache
 
+-- One RAC entry per cluster, so once the requester has taken one of two answers the
+-- other can only be the second, which the cluster drops as stale on arrival.
+procedure drop_extra_data(c: cluster_t);
+begin
+  if extra_data[c] then
+    for s := FABRIC_SLOTS - 1 to 0 by -1 do
+      if fabric[s].valid & fabric[s].kind = MSG_DATA & fabric[s].cluster = c then
+        drop_slot(s);
+      endif;
+    endfor;
+    extra_data[c] := false;
+  endif;
+end;
+
 procedure rac_send(c: cluster_t; kind: msg_kind_t);
 begin
   alias r: l2[c].rac do
     if l2[c].wbb.valid then
       error "request for a line in the write-back buffer";
     endif;
-    if extra_data[c] then
-      for s := FABRIC_SLOTS - 1 to 0 by -1 do
-        if fabric[s].valid & fabric[s].kind = MSG_DATA & fabric[s].cluster = c then
-          drop_slot(s);
-        endif;
-      endfor;
-      extra_data[c] := false;
-    endif;
+    drop_extra_data(c);
     r.state := RAC_SENT;
     r.kind := kind;
     r.tag := next_tag(r.tag);
@@ -740,7 +783,7 @@ end;
 procedure grant_core(c: cluster_t; k: core_t; op: rsp_op_e);
 begin
   alias l: l2[c] do
-    push_rsp(c, k, op, l.data, op != RSP_GRANTX);
+    push_rsp(c, k, op, l.data, l.poison, op != RSP_GRANTX);
     l.trk[k].state := TRK_GRANT;
   endalias;
 end;
@@ -834,6 +877,7 @@ begin
   alias l: l2[c] do
     l.state := CL_I;
     undefine l.data;
+    undefine l.poison;
     for k: core_t do
       l.sharers[k] := false;
     endfor;
@@ -847,16 +891,16 @@ begin
   alias f: l2[c].fwd do
     switch f.kind
     case MSG_FWDGETS:
-      post_data(f.requester, GRANT_S, f.tag, l.data, f.req_epoch);
+      post_data(f.requester, GRANT_S, f.tag, l.data, l.poison, f.req_epoch);
       if l.state = CL_M then
-        post_shwb(c, f.requester, f.tag, l.data);
+        post_shwb(c, f.requester, f.tag, l.data, l.poison);
       else
         post_answer(MSG_SHACK, c, f.requester, f.tag);
       endif;
       l.state := CL_S;
       l.l1_excl := false;
     case MSG_FWDGETX:
-      post_data(f.requester, GRANT_M, f.tag, l.data, f.req_epoch);
+      post_data(f.requester, GRANT_M, f.tag, l.data, l.poison, f.req_epoch);
       post_answer(MSG_FWDACK, c, f.requester, f.tag);
       clear_line(c);
     case MSG_INV:
@@ -913,10 +957,10 @@ begin
   alias f: l2[c].fwd do
     switch f.kind
     case MSG_FWDGETS:
-      post_data(f.requester, GRANT_S, f.tag, w.data, f.req_epoch);
-      post_shwb(c, f.requester, f.tag, w.data);
+      post_data(f.requester, GRANT_S, f.tag, w.data, w.poison, f.req_epoch);
+      post_shwb(c, f.requester, f.tag, w.data, w.poison);
     case MSG_FWDGETX:
-      post_data(f.requester, GRANT_M, f.tag, w.data, f.req_epoch);
+      post_data(f.requester, GRANT_M, f.tag, w.data, w.poison, f.req_epoch);
       post_answer(MSG_FWDACK, c, f.requester, f.tag);
     case MSG_INV:
       post_answer(MSG_INVACK, c, f.requester, f.tag);
@@ -934,8 +978,9 @@ begin
     if l.state = CL_M then
       l.wbb.valid := true;
       l.wbb.data := l.data;
+      l.wbb.poison := l.poison;
       l.wbb.seq := next_tag(l.wbb.seq);
-      post_putm(c, l.wbb.seq, l.data);
+      post_putm(c, l.wbb.seq, l.data, l.poison);
     endif;
     clear_line(c);
     l.evict.active := false;
@@ -979,58 +1024,6 @@ begin
   endalias;
 end;
 
--- a data value held in a core channel of cluster c
-function port_holds(c: cluster_t; v: value_t): boolean;
-begin
-  for k: core_t do
-    for i := 0 to SRSP_SLOTS - 1 do
-      if i < port[c][k].srsp_count then
-        if port[c][k].srsp[i].op = SRSP_WBDATA | port[c][k].srsp[i].op = SRSP_SNPACKDATA then
-          if port[c][k].srsp[i].data = v then return true; endif;
-        endif;
-      endif;
-    endfor;
-    for i := 0 to RSP_SLOTS - 1 do
-      if i < port[c][k].rsp_count then
-        if port[c][k].rsp[i].op != RSP_WBACK & port[c][k].rsp[i].op != RSP_GRANTX then
-          if port[c][k].rsp[i].data = v then return true; endif;
-        endif;
-      endif;
-    endfor;
-  endfor;
-  return false;
-end;
-
-function latest_survives(c: cluster_t): boolean;
-begin
-  if home.memory = latest then return true; endif;
-  for d: cluster_t do
-    if d != c then
-      for k: core_t do
-        if l1[d][k].state != L1_I then
-          if l1[d][k].data = latest then return true; endif;
-        endif;
-      endfor;
-      if l2[d].state != CL_I then
-        if l2[d].data = latest then return true; endif;
-      endif;
-      if l2[d].wbb.valid then
-        if l2[d].wbb.data = latest then return true; endif;
-      endif;
-      if port_holds(d, latest) then return true; endif;
-    endif;
-  endfor;
-  for s: slot_t do
-    if fabric[s].valid & fabric[s].data = latest then
-      if fabric[s].kind = MSG_DATA & fabric[s].cluster != c then return true; endif;
-      if (fabric[s].kind = MSG_SHWB | fabric[s].kind = MSG_PUTM) & fabric[s].cluster != c then
-        return true;
-      endif;
-    endif;
-  endfor;
-  return false;
-end;
-
 -- cluster receives a fabric message
 
 procedure cluster_forward(c: cluster_t; m: fab_msg_t);
@@ -1061,12 +1054,9 @@ procedure cluster_fill(c: cluster_t; m: fab_msg_t);
 begin
   alias l: l2[c] do
     if l.rac.state != RAC_SENT | m.tag != l.rac.tag then
-      if extra_data[c] & m.kind = MSG_DATA then
-        extra_data[c] := false;
-        return;
-      endif;
       error "data with no outstanding request";
     endif;
+    drop_extra_data(c);
     if l.fwd.state = FWD_SNOOP then
       error "fill while a forward snoops the line";
     endif;
@@ -1088,6 +1078,7 @@ begin
       case GRANT_M: l.state := CL_M;
       endswitch;
       l.data := m.data;
+      l.poison := m.poison;
     endif;
     post_answer(MSG_UNBLOCK, c, c, l.rac.tag);
     l.rac.state := RAC_IDLE;
@@ -1108,9 +1099,6 @@ procedure cluster_receive(c: cluster_t; m: fab_msg_t);
 begin
   alias l: l2[c] do
     if m.epoch != l.epoch then
-      if m.kind = MSG_DATA & !latest_survives(c) then
-        data_lost := true;
-      endif;
       return;
     endif;
     switch m.kind
@@ -1129,6 +1117,7 @@ begin
       endif;
       l.wbb.valid := false;
       undefine l.wbb.data;
+      undefine l.wbb.poison;
       wake(c);
     case MSG_CLRESETACK:
       if !l.in_reset then
@@ -1147,8 +1136,31 @@ procedure home_send_data(c: cluster_t; grant: grant_t);
 begin
   home.grant := grant;
   if !home.requester_gone then
-    post_data(c, grant, home.tag, home.memory, home.epoch[c]);
+    post_data(c, grant, home.tag, home.memory, home.poison, home.epoch[c]);
+    home.granted := true;
   endif;
+end;
+
+-- the last invalidation ack is in
+procedure home_grant_write();
+begin
+  if home.requester_gone then
+    return;
+  endif;
+  if home.kind = MSG_UPG then
+    post_reply(MSG_GRANTX, home.requester, home.tag);
+    home.granted := true;
+  else
+    home_send_data(home.requester, GRANT_M);
+  endif;
+end;
+
+-- Poisoned memory holds no value, so its data is kept at zero.
+procedure home_poison();
+begin
+  home.memory := 0;
+  home.poison := true;
+  lost := true;
 end;
 
 procedure home_try_end();
@@ -1161,6 +1173,11 @@ begin
       return;
     endif;
   endfor;
+
+  -- the reset requester may have written the line it was granted
+  if home.requester_gone & home.granted then
+    home_poison();
+  endif;
 
   if home.requester_gone then
     if home.grant = GRANT_S & home.state = DIR_EM then
@@ -1216,6 +1233,7 @@ begin
   undefine home.grant;
   undefine home.target;
   home.owner_keeps_copy := false;
+  home.granted := false;
   home.requester_put := false;
   home.requester_gone := false;
 end;
@@ -1278,11 +1296,7 @@ begin
         endfor;
       endif;
       if !invalidating then
-        if home.kind = MSG_UPG then
-          post_reply(MSG_GRANTX, c, m.tag);
-        else
-          home_send_data(c, GRANT_M);
-        endif;
+        home_grant_write();
       endif;
     endif;
   endif;
@@ -1301,15 +1315,17 @@ begin
       error "PutM from a requester granted S";
     endif;
     home.memory := m.data;
+    home.poison := m.poison;
     home.requester_put := true;
-  elsif home.busy & home.await_answer & home.target = c & !home.requester_put then
-    -- The WbAck can free the owner's buffer before the forward reaches it, and the
-    -- owner then answers NackSD, so memory must take this data.
+  elsif home.state = DIR_EM & home.owner = c & !(home.busy & home.requester_put) then
+    -- While a forward chases the line, the WbAck can free the owner's buffer before
+    -- the forward arrives. The owner then answers NackSD, so memory must take this data.
     home.memory := m.data;
-  elsif !home.busy & home.state = DIR_EM & home.owner = c then
-    home.memory := m.data;
-    home.state := DIR_I;
-    undefine home.owner;
+    home.poison := m.poison;
+    if !home.busy then
+      home.state := DIR_I;
+      undefine home.owner;
+    endif;
   endif;
   post_wback(c, m.seq);
 end;
@@ -1319,32 +1335,22 @@ begin
   return home.busy & m.requester = home.requester & m.tag = home.tag;
 end;
 
-function holds_memory_value(): boolean;
+-- the requester has installed the line of the current transaction
+function requester_filled(): boolean;
 begin
-  for c: cluster_t do
-    for k: core_t do
-      if l1[c][k].state != L1_I then
-        if l1[c][k].data != home.memory then return false; endif;
-      endif;
-    endfor;
-    if l2[c].state != CL_I then
-      if l2[c].data != home.memory then return false; endif;
-    endif;
-    if port_holds(c, 1 - home.memory) then return false; endif;
-    if l2[c].wbb.valid then
-      if l2[c].wbb.data != home.memory then return false; endif;
-    endif;
-  endfor;
+  if !home.await_unblock then
+    return true;
+  endif;
   for s: slot_t do
-    if fabric[s].valid & (fabric[s].kind = MSG_DATA | fabric[s].kind = MSG_SHWB | fabric[s].kind = MSG_PUTM) then
-      if fabric[s].data != home.memory then return false; endif;
+    if fabric[s].valid & fabric[s].kind = MSG_UNBLOCK & fabric[s].cluster = home.requester then
+      return true;
     endif;
   endfor;
-  return true;
+  return false;
 end;
 
--- The home ends every transaction with the cluster, drops it as sharer and owner, and
--- serves a requester whose forward went to it from memory.
+-- A transaction of the reset cluster still waits for the answers of other clusters,
+-- since they may still hold the line, and poisons the line when it ends.
 procedure home_reset(m: fab_msg_t);
 var c: cluster_t;
     invalidating: boolean;
@@ -1353,11 +1359,8 @@ begin
   if m.epoch = home.epoch[c] then
     return;
   endif;
-  -- a line on its way to the cluster under a forward is lost with the cluster
-  if !latest_survives(c) then
-    data_lost := true;
-  endif;
   home.epoch[c] := m.epoch;
+  drop_stale(c, true);
   home.last_request[c] := 0;
   home.last_putm[c] := 0;
   home.fwd_seq[c] := 0;
@@ -1368,34 +1371,45 @@ begin
       home.await_unblock := false;
       home.requester_gone := true;
     endif;
-    if home.await_answer & home.target = c then
-      home.await_answer := false;
-      if home.requester != c then
-        extra_data[home.requester] := true;
-        if home.kind = MSG_GETS then
-          home_send_data(home.requester, GRANT_E);
-        else
-          home_send_data(home.requester, GRANT_M);
-        endif;
+    if home.owner_keeps_copy then
+      if home.target = c then
+        home.owner_keeps_copy := false;
       endif;
     endif;
+
+    -- unanswered forward counts as NackSD
+    if home.await_answer & home.target = c then
+      home.await_answer := false;
+      home_poison();
+      -- The owner may have sent the requester its line with grant S already, so the
+      -- home grants S as well. Granting E would leave the directory and the cluster apart.
+      if home.kind = MSG_GETS then
+        home.grant := GRANT_S;
+      else
+        home.grant := GRANT_M;
+      endif;
+      -- Data for a request already filled is dropped as stale by the cluster. The model
+      -- leaves it out, because its short tags cannot tell it from a later request's.
+      if !requester_filled() then
+        extra_data[home.requester] := true;
+        home_send_data(home.requester, home.grant);
+      endif;
+    endif;
+
     if home.await_inv[c] then
       home.await_inv[c] := false;
       invalidating := false;
       for d: cluster_t do
         if home.await_inv[d] then invalidating := true; endif;
       endfor;
-      if !invalidating & home.requester != c then
-        if home.kind = MSG_UPG then
-          post_reply(MSG_GRANTX, home.requester, home.tag);
-        else
-          home_send_data(home.requester, GRANT_M);
-        endif;
+      if !invalidating then
+        home_grant_write();
       endif;
     endif;
     home_try_end();
   else
     if home.state = DIR_EM & home.owner = c then
+      home_poison();
       home.state := DIR_I;
       undefine home.owner;
     elsif home.state = DIR_S then
@@ -1407,10 +1421,6 @@ begin
   endif;
 
   post_reply(MSG_CLRESETACK, c, 0);
-  if data_lost & holds_memory_value() then
-    latest := home.memory;
-    data_lost := false;
-  endif;
 end;
 
 procedure home_receive(m: fab_msg_t);
@@ -1448,16 +1458,18 @@ begin
     switch m.kind
     case MSG_SHWB:
       home.memory := m.data;
+      home.poison := m.poison;
       home.owner_keeps_copy := true;
     case MSG_SHACK:
       home.owner_keeps_copy := true;
+    case MSG_FWDACK:
+      home.granted := true;
     case MSG_NACKSD:
       if home.kind = MSG_GETS then
         home_send_data(home.requester, GRANT_E);
       else
         home_send_data(home.requester, GRANT_M);
       endif;
-    else
     endswitch;
     home_try_end();
   case MSG_INVACK:
@@ -1471,12 +1483,8 @@ begin
         invalidating := true;
       endif;
     endfor;
-    if !invalidating & !home.requester_gone then
-      if home.kind = MSG_UPG then
-        post_reply(MSG_GRANTX, home.requester, home.tag);
-      else
-        home_send_data(home.requester, GRANT_M);
-      endif;
+    if !invalidating then
+      home_grant_write();
     endif;
     home_try_end();
   else
@@ -1540,10 +1548,12 @@ begin
 
   home.state := DIR_I;
   home.memory := 0;
+  home.poison := false;
   home.busy := false;
   home.await_unblock := false;
   home.await_answer := false;
   home.owner_keeps_copy := false;
+  home.granted := false;
   home.requester_put := false;
   home.requester_gone := false;
 
@@ -1553,7 +1563,7 @@ begin
   latest := 0;
   replays_left := REPLAY_BUDGET;
   resets_left := RESET_BUDGET;
-  data_lost := false;
+  lost := false;
 end;
 
 -- L1 behaviour
@@ -1591,8 +1601,9 @@ ruleset c: cluster_t; k: core_t do
   begin
     a.state := L1_M;
     a.data := 1 - a.data;
+    a.poison := false;
     latest := a.data;
-    data_lost := false;
+    lost := false;
   endrule;
 
   rule "core drops clean line"
@@ -1601,15 +1612,17 @@ ruleset c: cluster_t; k: core_t do
   begin
     a.state := L1_I;
     undefine a.data;
+    undefine a.poison;
   endrule;
 
   rule "core writes back"
     a.state = L1_M & a.pending = REQ_NONE
   ==>
   begin
-    push_srsp(c, k, SRSP_WBDATA, a.data, true, BY_EVICT, k, false);
+    push_srsp(c, k, SRSP_WBDATA, a.data, a.poison, true, BY_EVICT, k, false);
     a.state := L1_I;
     undefine a.data;
+    undefine a.poison;
     a.writeback := true;
   endrule;
 
@@ -1627,12 +1640,14 @@ ruleset c: cluster_t; k: core_t do
       endif;
       a.state := (r.op = RSP_DATAS) ? L1_S : L1_E;
       a.data := r.data;
+      a.poison := r.poison;
     case RSP_DATAM:
       if a.pending != REQ_RDX & a.pending != REQ_UPG then
         error "DataM without a write request";
       endif;
       a.state := L1_M;
       a.data := r.data;
+      a.poison := r.poison;
     case RSP_GRANTX:
       if a.pending != REQ_UPG | a.state != L1_S then
         error "GrantX to a core that holds no shared copy";
@@ -1646,7 +1661,7 @@ ruleset c: cluster_t; k: core_t do
     endswitch;
     if r.op != RSP_WBACK then
       a.pending := REQ_NONE;
-      push_srsp(c, k, SRSP_GRANTACK, 0, false, BY_EVICT, k, false);
+      push_srsp(c, k, SRSP_GRANTACK, 0, false, false, BY_EVICT, k, false);
     endif;
   endrule;
 
@@ -1658,13 +1673,14 @@ ruleset c: cluster_t; k: core_t do
     s := p.snp[0];
     pop_snp(c, k);
     if a.state = L1_M then
-      push_srsp(c, k, SRSP_SNPACKDATA, a.data, true, s.snooper, s.trk, true);
+      push_srsp(c, k, SRSP_SNPACKDATA, a.data, a.poison, true, s.snooper, s.trk, true);
     else
-      push_srsp(c, k, SRSP_SNPACK, 0, false, s.snooper, s.trk, true);
+      push_srsp(c, k, SRSP_SNPACK, 0, false, false, s.snooper, s.trk, true);
     endif;
     if s.op = SNP_INV | a.state = L1_I then
       a.state := L1_I;
       undefine a.data;
+      undefine a.poison;
     else
       a.state := L1_S;
     endif;
@@ -1709,10 +1725,11 @@ ruleset c: cluster_t; k: core_t do
         error "WbData from a core that is not the owner";
       endif;
       l.data := r.data;
+      l.poison := r.poison;
       l.state := CL_M;
       l.sharers[k] := false;
       l.l1_excl := false;
-      push_rsp(c, k, RSP_WBACK, 0, false);
+      push_rsp(c, k, RSP_WBACK, 0, false, false);
     case SRSP_GRANTACK:
       if l.trk[k].state != TRK_GRANT then
         error "GrantAck with no grant";
@@ -1746,6 +1763,7 @@ ruleset c: cluster_t; k: core_t do
           error "dirty snoop data from a core that is not the owner";
         endif;
         l.data := r.data;
+        l.poison := r.poison;
         l.state := CL_M;
       endif;
       if invalidate then
@@ -1835,7 +1853,8 @@ ruleset c: cluster_t; write: boolean do
 endruleset;
 
 -- An L1 write-back or dirty snoop answer in an abstracted cluster writes any value
--- into its L2. The lemma limits it to a cluster that holds the line exclusive.
+-- into its L2, or the L2's own line when the L1 took it with DataM and did not
+-- store. The lemma limits both to a cluster that holds the line exclusive.
 ruleset c: cluster_t; v: value_t do
   alias l: l2[c] do
 
@@ -1845,8 +1864,22 @@ ruleset c: cluster_t; v: value_t do
   begin
     l.state := CL_M;
     l.data := v;
+    l.poison := false;
     latest := v;
-    data_lost := false;
+    lost := false;
+  endrule;
+
+  endalias;
+endruleset;
+
+ruleset c: cluster_t do
+  alias l: l2[c] do
+
+  rule "abstract cluster takes unmodified L1 data"
+    !concrete(c) & (l.state = CL_E | !LEMMA_WB_EXCLUSIVE & l.state = CL_S)
+  ==>
+  begin
+    l.state := CL_M;
   endrule;
 
   endalias;
@@ -1854,19 +1887,16 @@ endruleset;
 
 -- cache reset of one cluster
 
-
 -- The cluster's L1s are reset with it, since the lines they hold are no longer in the
--- directory. Core request ports stay closed until the ClusterResetAck.
+-- directory. Core request ports stay closed until the ClusterResetAck. Only the last
+-- cluster is reset, because the whole clusters are alike.
 ruleset c: cluster_t do
   rule "cluster cache reset"
-    resets_left > 0 & !l2[c].in_reset
+    resets_left > 0 & !l2[c].in_reset & c = CLUSTER_COUNT - 1
   ==>
   var m: fab_msg_t;
   begin
     resets_left := resets_left - 1;
-    if !latest_survives(c) then
-      data_lost := true;
-    endif;
     for k: core_t do
       undefine l1[c][k];
       l1[c][k].state := L1_I;
@@ -1903,6 +1933,7 @@ ruleset c: cluster_t do
       l.epoch := 1 - l.epoch;
       l.in_reset := true;
     endalias;
+    drop_stale(c, false);
     extra_data[c] := false;
     m := fresh(MSG_CLRESET, c);
     m.epoch := l2[c].epoch;
@@ -1957,27 +1988,20 @@ invariant "single exclusive cluster"
     c1 != c2 & exclusive(l2[c1].state) -> l2[c2].state = CL_I
   endforall endforall;
 
-invariant "every valid L1 copy holds the latest store"
+-- A poisoned copy is allowed only while the latest store is lost to a cache reset.
+invariant "every valid L1 copy holds the latest store or poison"
   forall c: cluster_t do forall k: core_t do
-    l1[c][k].state != L1_I & !data_lost -> l1[c][k].data = latest
+    l1[c][k].state != L1_I ->
+      (l1[c][k].poison ? lost : l1[c][k].data = latest)
   endforall endforall;
 
-function stale_data_in_flight(): boolean;
-begin
-  for s: slot_t do
-    if fabric[s].valid & fabric[s].kind = MSG_DATA then
-      if fabric[s].epoch != l2[fabric[s].cluster].epoch then return true; endif;
-    endif;
-  endfor;
-  return false;
-end;
-
 invariant "memory is current when no cluster owns the line"
-  !home.busy & home.state != DIR_EM & !data_lost & !stale_data_in_flight() -> home.memory = latest;
+  !home.busy & home.state != DIR_EM -> (home.poison ? lost : home.memory = latest);
 
-invariant "abstracted cluster copy holds the latest store"
+invariant "abstracted cluster copy holds the latest store or poison"
   forall c: cluster_t do
-    !concrete(c) & l2[c].state != CL_I & !data_lost -> l2[c].data = latest
+    !concrete(c) & l2[c].state != CL_I ->
+      (l2[c].poison ? lost : l2[c].data = latest)
   endforall;
 
 invariant "lemma: an L1 write-back implies its cluster holds the line exclusive"

@@ -489,7 +489,8 @@ rules, which the cluster depends on.
    a line that the cluster held in E or M, and of a line whose transaction
    for it had sent it data (Data or GrantX from the home, or FwdAck from the
    owner), is lost, so the home marks that line poisoned in memory when its
-   transaction ends, or at once if none is open. A ClusterReset with an epoch
+   transaction ends, or at once if none is open, unless a PutM has written
+   the line to memory since the ClusterReset. A ClusterReset with an epoch
    the home has already processed is acknowledged and otherwise ignored.
 
 A cache reset therefore never lets another cluster read a stale value of a

@@ -26,6 +26,8 @@ module bd_home_model
     bit unblocked;
     bit putm_from_requester;
     bit requester_gone;
+    bit fwd_moved;
+    bit lost;
     longint unsigned opened;
   } txn_t;
 
@@ -76,6 +78,8 @@ module bd_home_model
     txn.unblocked = 0;
     txn.putm_from_requester = 0;
     txn.requester_gone = 0;
+    txn.fwd_moved = 0;
+    txn.lost = 0;
     txn.opened = 0;
     return txn;
   endfunction
@@ -137,6 +141,30 @@ module bd_home_model
     reset_poisoned[addr] = 1;
     home_reset_poisoned++;
     note("home", $sformatf("%s poisoned by a cluster reset", hex_addr(addr)));
+  endfunction
+
+  // An open transaction poisons the line only when it ends, because an owner that has
+  // not yet seen its forward can still store. The line is listed at once, since the
+  // requester may be served the poisoned line before then.
+  function automatic void lose_line(ref home_line_t entry, input line_addr_t addr);
+    if (!entry.txn.busy) begin
+      poison_lost(entry, addr);
+      return;
+    end
+    entry.txn.lost = 1;
+    reset_poisoned[addr] = 1;
+  endfunction
+
+  function automatic void send_lost_data(ref home_line_t entry, input line_addr_t addr,
+                                         grant_e grant);
+    tb_msg_t msg;
+    msg = make_msg(MSG_DATA, HOME, entry.txn.requester, addr, entry.txn.tag);
+    msg.hdr.grant = grant;
+    msg.data = entry.data;
+    msg.poison = 1;
+    fabric_send(msg);
+    entry.txn.granted = 1;
+    entry.txn.grant   = grant;
   endfunction
 
   // forwards are numbered per destination and held while the window is full
@@ -223,6 +251,7 @@ module bd_home_model
       entry.owner = -1;
       entry.sharers &= ~(NUM_CLUSTERS'(1) << requester);
     end
+    if (entry.txn.lost) poison_lost(entry, addr);
     entry.txn.busy = 0;
   endfunction
 
@@ -345,10 +374,11 @@ module bd_home_model
             if (!entry.txn.requester_gone)
               send_data(entry, addr, entry.txn.kind == MSG_GETS ? GRANT_E : GRANT_M);
           end
+          MSG_FWDACK: entry.txn.fwd_moved = 1;
           default:   ;
         endcase
-        // the owner sent its Data to a requester that has since been reset
-        if (entry.txn.fwd_data && entry.txn.requester_gone) poison_lost(entry, addr);
+        // the owner sent its line to a requester that has since been reset
+        if (entry.txn.fwd_moved && entry.txn.requester_gone) lose_line(entry, addr);
       end
     endcase
     try_close(entry, addr);
@@ -423,23 +453,26 @@ module bd_home_model
         // lines whose only good copy was in the reset cluster
         if (entry.owner == cluster &&
             !(entry.txn.busy && entry.txn.fwd_target == cluster && entry.txn.fwd_answered))
-          poison_lost(entry, addr);
+          lose_line(entry, addr);
         else if (entry.txn.busy && entry.txn.requester == cluster && !entry.txn.requester_gone &&
-                 (entry.txn.granted || entry.txn.fwd_data))
-          poison_lost(entry, addr);
+                 (entry.txn.granted || entry.txn.fwd_moved))
+          lose_line(entry, addr);
 
         if (entry.owner == cluster) entry.owner = -1;
         if (entry.reserved && entry.reserve_cluster == cluster) entry.reserved = 0;
         if (entry.txn.busy) begin
           if (entry.txn.requester == cluster) entry.txn.requester_gone = 1;
-          // the reset owner answers nothing now: its data is lost and memory serves
+
+          // a reset target that answered FwdGetS keeps no copy
+          if (entry.txn.fwd_target == cluster && entry.txn.fwd_answered) entry.txn.fwd_shared = 0;
+
+          // The unanswered forward counts as NackSD. The grant is S for FwdGetS, not E,
+          // because the owner may already have sent the requester its line with grant S.
+          // An Unblock already taken means that Data got there first, and it stands.
           if (entry.txn.fwd_target == cluster && !entry.txn.fwd_answered) begin
             entry.txn.fwd_answered = 1;
-            // An Unblock already taken means the owner's Data got there before its reset, and
-            // the answer to the home was lost. The requester keeps what that Data granted.
-            if (entry.txn.unblocked) entry.txn.fwd_data = 1;
-            else if (!entry.txn.requester_gone && !entry.txn.granted)
-              send_data(entry, addr, entry.txn.kind == MSG_GETS ? GRANT_E : GRANT_M);
+            if (!entry.txn.unblocked && !entry.txn.requester_gone && !entry.txn.granted)
+              send_lost_data(entry, addr, entry.txn.kind == MSG_GETS ? GRANT_S : GRANT_M);
           end
           if (entry.txn.inv_wait[cluster]) begin
             entry.txn.inv_wait[cluster] = 0;

@@ -54,10 +54,41 @@ module bd_tb_tests
   endtask
 
   // APB3 master
+  bit apb_release = 0;
+
+  // Drop PSEL at the falling edge after an access rather than at the edge that ends it. An access
+  // that follows at once then assigns PSEL only once in that step, because Verilator keeps the
+  // first of two nonblocking assignments that a suspended process makes in one step.
+  always @(negedge clk) begin
+    if (apb_release) begin
+      apb_psel <= 1'b0;
+      apb_penable <= 1'b0;
+      apb_release = 0;
+    end
+  end
+
+  // The result is taken at the falling edge, where it is settled and still holds at the rising
+  // edge that ends the access.
+  task automatic apb_complete(input int limit, output int waited, output bit ready,
+                              output logic [APB_DATA_W-1:0] rdata, output bit error);
+    waited = 0;
+    do begin
+      @(negedge clk);
+      ready = apb_pready;
+      rdata = apb_prdata;
+      error = apb_pslverr;
+      @(posedge clk);
+      waited++;
+    end while (!ready && waited < limit);
+    apb_release = 1;
+  endtask
+
   task automatic apb_access(input bit write, input logic [APB_ADDR_W-1:0] addr,
                             input logic [APB_DATA_W-1:0] wdata, output logic [APB_DATA_W-1:0] rdata,
                             output bit error);
     int wait_cycles;
+    bit ready;
+    apb_release = 0;
     apb_psel <= 1'b1;
     apb_penable <= 1'b0;
     apb_pwrite <= write;
@@ -65,16 +96,8 @@ module bd_tb_tests
     apb_pwdata <= wdata;
     @(posedge clk);
     apb_penable <= 1'b1;
-    wait_cycles = 0;
-    do begin
-      @(posedge clk);
-      wait_cycles++;
-    end while (!apb_pready && wait_cycles < 1000);
-    if (!apb_pready) fail("apb", $sformatf("no PREADY for address %h", addr));
-    rdata = apb_prdata;
-    error = apb_pslverr;
-    apb_psel <= 1'b0;
-    apb_penable <= 1'b0;
+    apb_complete(1000, wait_cycles, ready, rdata, error);
+    if (!ready) fail("apb", $sformatf("no PREADY for address %h", addr));
   endtask
 
   task automatic apb_write(input logic [APB_ADDR_W-1:0] addr, input logic [APB_DATA_W-1:0] data,
@@ -845,6 +868,8 @@ module bd_tb_tests
   // register reset alone in mid-traffic, with a read held over it
   task automatic test_reset_apb();
     int waited;
+    bit ready;
+    bit error;
     logic [APB_DATA_W-1:0] data;
     build_pool(pool_size, pool_conflict);
     power_on();
@@ -870,16 +895,10 @@ module bd_tb_tests
     apb_penable <= 1'b1;
     cycles(12);
     apb_rst_n <= 1'b1;
-    waited = 0;
-    do begin
-      @(posedge clk);
-      waited++;
-    end while (!apb_pready && waited < 8);
-    expect_that(apb_pready && waited <= 2, $sformatf(
+    apb_complete(8, waited, ready, data, error);
+    expect_that(ready && waited <= 2, $sformatf(
                 "a read held over the register reset completed %0d cycles after it", waited));
-    expect_that(apb_prdata == ID_VALUE, $sformatf("ID read over the reset gave %h", apb_prdata));
-    apb_psel <= 1'b0;
-    apb_penable <= 1'b0;
+    expect_that(data == ID_VALUE, $sformatf("ID read over the reset gave %h", data));
 
     reg_expect(REG_BACKOFF_BASE, 32'h10, "BACKOFF_BASE after the register reset");
     reg_expect(REG_ESC_THRESHOLD, 32'h4, "ESC_THRESHOLD after the register reset");
@@ -1419,6 +1438,9 @@ module bd_tb_tests
 
   // register reset alone in mid-traffic, with an access in the first cycle after it
   task automatic test_review_e();
+    int waited;
+    bit ready;
+    bit error;
     logic [APB_DATA_W-1:0] data;
     epoch_t epoch;
     int resets;
@@ -1451,15 +1473,13 @@ module bd_tb_tests
       apb_pwdata <= 32'h20 + round;
       @(posedge clk);
       apb_penable <= 1'b1;
-      @(posedge clk);
-      expect_that(apb_pready && !apb_pslverr, $sformatf(
+      apb_complete(1, waited, ready, data, error);
+      expect_that(ready && !error, $sformatf(
                   "access in the first cycle after the register reset: PREADY %b PSLVERR %b",
-                  apb_pready,
-                  apb_pslverr
+                  ready,
+                  error
                   ));
-      if (!write) expect_that(apb_prdata == ID_VALUE, $sformatf("ID read as %h", apb_prdata));
-      apb_psel <= 1'b0;
-      apb_penable <= 1'b0;
+      if (!write) expect_that(data == ID_VALUE, $sformatf("ID read as %h", data));
       @(posedge clk);
       reg_expect(REG_BACKOFF_BASE, write ? 32'h20 + round : 32'h10, "BACKOFF_BASE");
       reg_read(REG_STATUS, data);
@@ -2285,6 +2305,258 @@ module bd_tb_tests
     remote_run(1, CMD_LOAD, addr);
   endtask
 
+  // reset scenarios kept from the protocol model, with this cluster as the one reset
+  function automatic bit held_message(msg_type_e msg_type, int src, int dst, line_addr_t addr,
+                                      output tb_msg_t msg);
+    vnet_e vnet;
+    vnet = msg_vnet(msg_type);
+    for (int i = 0; i < bag[dst][vnet].size(); i++)
+    if (bag[dst][vnet][i].hdr.msg_type == msg_type && int'(bag[dst][vnet][i].hdr.src) == src &&
+          bag[dst][vnet][i].hdr.addr == addr && bag[dst][vnet][i].due > cycle) begin
+      msg = bag[dst][vnet][i];
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic int release_from(msg_type_e msg_type, int src, int dst, line_addr_t addr,
+                                      bit any_addr);
+    vnet_e vnet;
+    int count;
+    vnet  = msg_vnet(msg_type);
+    count = 0;
+    for (int i = 0; i < bag[dst][vnet].size(); i++)
+    if (bag[dst][vnet][i].hdr.msg_type == msg_type && int'(bag[dst][vnet][i].hdr.src) == src &&
+          bag[dst][vnet][i].due > cycle && (any_addr || bag[dst][vnet][i].hdr.addr == addr)) begin
+      bag[dst][vnet][i].due = cycle;
+      count++;
+    end
+    return count;
+  endfunction
+
+  // The shadow memory is not marked lost here, so a line the home does not poison must
+  // still read the latest store.
+  task automatic cache_reset_pulse();
+    rst_n <= 1'b0;
+    dut_was_reset = 1;
+    cluster_acked = 0;
+    cycles(4);
+    for (int c = 0; c < NUM_CORES; c++)
+      expect_that(agent_state[c].size() == 0 && l1_busy[c] == 0 && l1_wb[c] == 0, $sformatf(
+                  "l1_%0d kept %0d lines over the cache reset", c, agent_state[c].size()));
+    rst_n <= 1'b1;
+  endtask
+
+  task automatic wait_home_idle(int limit);
+    int waited;
+    waited = 0;
+    while (home_busy_lines != 0 && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    expect_that(home_busy_lines == 0, $sformatf(
+                "%0d home transactions still open after %0d cycles", home_busy_lines, limit));
+  endtask
+
+  task automatic wait_home_busy(int limit);
+    int waited;
+    waited = 0;
+    while (home_busy_lines == 0 && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    expect_that(home_busy_lines == 1, "the home opened no transaction for the held request");
+  endtask
+
+  function automatic int last_received(msg_type_e msg_type, line_addr_t addr);
+    for (int i = dut_received.size() - 1; i >= 0; i--)
+    if (dut_received[i].fault == 0 && dut_received[i].hdr.msg_type == msg_type &&
+          dut_received[i].hdr.addr == addr)
+      return i;
+    return -1;
+  endfunction
+
+  // the cluster stores after a GrantX and is reset before its Unblock reaches the home
+  task automatic test_case_model_reset_upgrade_granted();
+    line_addr_t addr;
+    int poisoned;
+    int w;
+    power_on();
+    addr = line_at(0, 70, 'hB00);
+    w = watch(addr);
+    remote_run(0, CMD_LOAD, addr);
+    core_run(0, CMD_LOAD, addr);
+    wait_quiet();
+    expect_that(get_state(NUM_CORES, addr) == CL_S && get_state(0, addr) == CL_S,
+                "cluster 1 and l1_0 do not share the line");
+
+    hold_message(MSG_UNBLOCK, DUT_NODE, addr, 0, 20000, 1);
+    core_run(0, CMD_STORE, addr);
+    wait_for_sent(MSG_UNBLOCK, addr, 2, 2000);
+    expect_that(received_for(MSG_GRANTX, addr) == 1, "the Upg was not answered with GrantX");
+    expect_that(home_busy_lines == 1 && watch_poison[w] == 0,
+                "the home closed the Upg before its Unblock");
+
+    cache_reset_pulse();
+    wait_open();
+    wait_home_idle(100);
+    expect_home_memory(addr, 1);
+    expect_that(watch_owner[w] == -1, "the reset cluster is still the owner");
+    expect_that(release_from(MSG_UNBLOCK, DUT_NODE, HOME_NODE, addr, 0) == 1,
+                "the old Unblock was not held");
+    wait_quiet();
+    expect_that(home_busy_lines == 0 && watch_poison[w] == 1, "the old Unblock was taken");
+
+    // the lost store is never read back
+    poisoned = remote_poisoned_lines;
+    remote_run(1, CMD_LOAD, addr);
+    expect_that(remote_poisoned_lines == poisoned + 1, "cluster 2 did not read the line poisoned");
+    core_run(1, CMD_LOAD, addr);
+    expect_that(l1_last_poison[1] == '1, "l1_1 did not read the line poisoned");
+    core_run(2, CMD_STORE, addr);
+    remote_run(0, CMD_LOAD, addr);
+    core_run(3, CMD_LOAD, addr);
+    wait_quiet();
+    expect_only_classes(8'h04);
+  endtask
+
+  // the cluster answers FwdGetS and is reset before its ShAck reaches the home
+  task automatic test_case_model_reset_forward_target();
+    line_addr_t addr;
+    tb_msg_t msg;
+    int w;
+    int index;
+    power_on();
+    addr = line_at(1, 71, 'hB40);
+    w = watch(addr);
+    core_run(0, CMD_LOAD, addr);
+    wait_quiet();
+    expect_that(watch_owner[w] == DUT_NODE, "the cluster does not own the line");
+
+    hold_message(MSG_SHACK, DUT_NODE, addr, 0, 20000, 1);
+    hold_message(MSG_DATA, DUT_NODE, addr, 0, 20000, 1);
+    hold_message(MSG_DATA, HOME_NODE, addr, 0, 20000, 1);
+    remote_do(0, CMD_LOAD, addr);
+    wait_for_sent(MSG_SHACK, addr, 1, 2000);
+    index = sent_index(MSG_DATA, addr, 0);
+    expect_that(index >= 0 && dut_sent[index].hdr.grant == GRANT_S && !dut_sent[index].poison,
+                "the FwdGetS was not answered with clean Data grant S");
+
+    // the home counts the forward as NackSD and serves cluster 1 poisoned, with grant S
+    cache_reset_pulse();
+    wait_open();
+    expect_that(held_message(MSG_DATA, HOME_NODE, 1, addr, msg) && msg.hdr.grant == GRANT_S &&
+                    msg.poison, "the home did not send cluster 1 the poisoned line with grant S");
+    expect_that(home_busy_lines == 1, "the home closed the GetS before its Unblock");
+
+    // the owner's Data arrives first and is kept, the home's is dropped
+    expect_that(release_from(MSG_DATA, DUT_NODE, 1, addr, 0) == 1, "the owner's Data was not held");
+    for (int waited = 0; waited < 2000 && !remote_idle(0); waited++) @(posedge clk);
+    expect_that(remote_idle(0), "cluster 1 did not take the owner's Data");
+    wait_home_idle(500);
+    expect_that(release_from(MSG_DATA, HOME_NODE, 1, addr, 0) == 1, "the home's Data was not held");
+    expect_that(release_from(MSG_SHACK, DUT_NODE, HOME_NODE, addr, 0) == 1,
+                "the old ShAck was not held");
+    wait_quiet();
+    expect_home_memory(addr, 1);
+    expect_that(watch_owner[w] == -1 && get_state(NUM_CORES, addr) == CL_S, $sformatf(
+                "home owner %0d and cluster 1 in %s, expected no owner and S",
+                watch_owner[w],
+                get_state(
+                    NUM_CORES, addr
+                ).name()
+                ));
+
+    // cluster 1 is a sharer, so the reset cluster reads from memory and no forward is sent
+    core_run(1, CMD_LOAD, addr);
+    index = last_received(MSG_DATA, addr);
+    expect_that(index >= 0 && dut_received[index].hdr.src == HOME_NODE &&
+                    dut_received[index].hdr.grant == GRANT_S && dut_received[index].poison,
+                "the reset cluster was not served the poisoned line with grant S by the home");
+    expect_that(l1_last_poison[1] == '1, "l1_1 did not read the line poisoned");
+    expect_that(get_state(NUM_CORES, addr) == CL_S, "cluster 1 lost its copy");
+    remote_run(0, CMD_LOAD, addr);
+    core_run(2, CMD_STORE, addr);
+    remote_run(1, CMD_LOAD, addr);
+    remote_run(0, CMD_LOAD, addr);
+    wait_quiet();
+    expect_only_classes(8'h04);
+  endtask
+
+  // A GetX sent before the cache reset reaches the home ahead of the ClusterReset, and its
+  // FwdGetX reaches the owner after it. A store that the owner makes in between is
+  // carried to the reset cluster and lost.
+  task automatic reset_stale_request(bit late_store);
+    line_addr_t addr;
+    int counts[NUM_ERR_CLASSES];
+    int resets;
+    int poisoned;
+    int w;
+    power_on();
+    addr = line_at(late_store ? 3 : 2, 72, late_store ? 'hBC0 : 'hB80);
+    w = watch(addr);
+    remote_run(0, late_store ? CMD_LOAD : CMD_STORE, addr);
+    wait_quiet();
+    expect_that(watch_owner[w] == 1, "cluster 1 does not own the line");
+
+    resets = count_sent(MSG_CLRESET, '0, 1);
+    hold_message(MSG_GETX, DUT_NODE, addr, 0, 20000, 1);
+    hold_message(MSG_CLRESET, DUT_NODE, '0, 1, 20000, 1);
+    hold_message(MSG_FWDGETX, HOME_NODE, addr, 0, 20000, 1);
+    core_do(0, CMD_STORE, addr);
+    wait_for_sent(MSG_GETX, addr, 1, 2000);
+    cache_reset_pulse();
+    for (int waited = 0; waited < 2000 && count_sent(MSG_CLRESET, '0, 1) == resets; waited++)
+      @(posedge clk);
+    expect_that(count_sent(MSG_CLRESET, '0, 1) == resets + 1, "no ClusterReset after the reset");
+
+    // the old GetX first, then the ClusterReset
+    expect_that(release_from(MSG_GETX, DUT_NODE, HOME_NODE, addr, 0) == 1, "the GetX was not held");
+    wait_home_busy(200);
+    expect_that(release_from(MSG_CLRESET, DUT_NODE, HOME_NODE, '0, 1) == 1,
+                "the ClusterReset was not held");
+    wait_open();
+    cycles(20);
+    expect_that(home_busy_lines == 1 && watch_poison[w] == 0,
+                "the home did not wait for the owner's answer with the line unpoisoned");
+
+    if (late_store) remote_run(0, CMD_STORE, addr);
+    expect_that(release_from(MSG_FWDGETX, HOME_NODE, 1, addr, 0) == 1, "the FwdGetX was not held");
+    wait_home_idle(500);
+    expect_that(watch_poison[w] == 1 && watch_owner[w] == -1, $sformatf(
+                "after the FwdAck the home poison is %0d and owner %0d, expected 1 and none",
+                watch_poison[w],
+                watch_owner[w]
+                ));
+    wait_quiet();
+    read_counters(counts);
+    expect_that(counts[ERRC_STALE] >= 1, $sformatf(
+                "the owner's Data under the old epoch was not dropped as stale, counters%s",
+                counts_text(
+                    counts
+                )));
+
+    // the owner's store is never read back
+    poisoned = remote_poisoned_lines;
+    remote_run(1, CMD_LOAD, addr);
+    expect_that(remote_poisoned_lines == poisoned + 1, "cluster 2 did not read the line poisoned");
+    core_run(1, CMD_LOAD, addr);
+    expect_that(l1_last_poison[1] == '1, "l1_1 did not read the line poisoned");
+    core_run(1, CMD_STORE, addr);
+    remote_run(0, CMD_LOAD, addr);
+    core_run(2, CMD_LOAD, addr);
+    wait_quiet();
+    expect_only_classes(8'h04);
+  endtask
+
+  task automatic test_case_model_reset_stale_request();
+    reset_stale_request(0);
+  endtask
+
+  task automatic test_case_model_reset_late_owner_store();
+    reset_stale_request(1);
+  endtask
+
   initial begin
     string name;
     int value;
@@ -2337,11 +2609,17 @@ module bd_tb_tests
       "wb_write_heavy": test_wb_write_heavy();
       "wb_inv_buffer": test_wb_inv_buffer();
       "review_putm_race": test_review_putm_race();
+      "case_model_reset_upgrade_granted": test_case_model_reset_upgrade_granted();
+      "case_model_reset_forward_target": test_case_model_reset_forward_target();
+      "case_model_reset_stale_request": test_case_model_reset_stale_request();
+      "case_model_reset_late_owner_store": test_case_model_reset_late_owner_store();
       default: fail("tb", $sformatf("no test named '%s'", test_name));
     endcase
 
     wait_quiet();
-    if (!(test_name inside {"faults", "grant_none", "reset_cache", "ecc", "review_d", "case_replayed_forward"}))
+    if (!(test_name inside {"faults", "grant_none", "reset_cache", "ecc", "review_d", "case_replayed_forward",
+                             "case_model_reset_upgrade_granted", "case_model_reset_forward_target",
+                             "case_model_reset_stale_request", "case_model_reset_late_owner_store"}))
       expect_no_errors_logged();
     $display("home: %0d Nacks, %0d stale PutM, %0d messages dropped, %0d lines poisoned by resets",
              home_nacks, home_stale_putm, home_dropped, home_reset_poisoned);

@@ -1,0 +1,2 @@
+-f dv/tb/files.f
++test=case_model_reset_forward_target

@@ -138,10 +138,9 @@ bins are used.
 Results
 -------
 
-The figures below were measured with ``make coverage`` on the 8-core build
-machine with the default 4 jobs. The merge holds 62 passing runs of the test
-list. The ``io_fab_out`` and ``rac`` unit tests and ``top_ecc`` failed and
-are left out, and ``top_remote_bw`` is a known issue.
+The figures below were measured with ``make coverage`` as CI runs it (8
+jobs on the 8-core build machine, 12 minutes for the whole CI run). The merge
+holds every run of the test list except ``top_remote_bw``, a known issue.
 
 .. list-table::
    :header-rows: 1
@@ -159,13 +158,13 @@ are left out, and ``top_remote_bw`` is a known issue.
      - 100.0% (7/7)
      - no points
    * - fwd
-     - 98.3% (115/117)
-     - 98.5% (199/202)
+     - 100.0% (70/70)
+     - 100.0% (114/114)
    * - io
-     - 100.0% (65/65)
-     - 100.0% (78/78)
+     - 100.0% (66/66)
+     - 100.0% (80/80)
    * - rac
-     - 95.4% (62/65)
+     - 100.0% (65/65)
      - 100.0% (108/108)
    * - ram
      - 100.0% (4/4)
@@ -177,11 +176,11 @@ are left out, and ``top_remote_bw`` is a known issue.
      - 98.9% (92/93)
      - 98.2% (165/168)
    * - wbb
-     - 100.0% (30/30)
-     - 100.0% (48/48)
+     - 100.0% (29/29)
+     - 100.0% (46/46)
    * - overall
-     - 98.8% (511/517)
-     - 98.9% (825/834)
+     - 99.8% (469/470)
+     - 99.2% (740/746)
 
 One point is excluded (the ``default`` arm of ``bd_trk_entry``). No cover
 property or covergroup is declared yet, so the cover-point section is empty.

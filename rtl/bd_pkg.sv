@@ -76,18 +76,18 @@ package bd_pkg;
 
   // core channels
   typedef enum logic [1:0] {
-    REQ_RDS = 2'd0,
-    REQ_RDX = 2'd1,
-    REQ_UPG = 2'd2,
+    REQ_RDS  = 2'd0,
+    REQ_RDX  = 2'd1,
+    REQ_UPG  = 2'd2,
     REQ_RSVD = 2'd3
   } core_req_op_e;
 
   typedef enum logic [2:0] {
-    RSP_DATAS = 3'd0,
-    RSP_DATAE = 3'd1,
-    RSP_DATAM = 3'd2,
+    RSP_DATAS  = 3'd0,
+    RSP_DATAE  = 3'd1,
+    RSP_DATAM  = 3'd2,
     RSP_GRANTX = 3'd3,
-    RSP_WBACK = 3'd4
+    RSP_WBACK  = 3'd4
   } core_rsp_op_e;
 
   typedef enum logic {
@@ -199,7 +199,7 @@ package bd_pkg;
     logic [FAB_HDR_W-1:0] bits;
     logic [CRC_W-1:0] crc;
     bits = hdr;
-    crc = CRC_INIT;
+    crc  = CRC_INIT;
     for (int i = FAB_HDR_W - 1; i >= 0; i--) crc = crc_step(crc, bits[i]);
     crc_hdr = crc;
   endfunction
@@ -209,7 +209,7 @@ package bd_pkg;
     logic [FAB_HDR_W+LINE_W:0] bits;
     logic [CRC_W-1:0] crc;
     bits = {hdr, data, poison};
-    crc = CRC_INIT;
+    crc  = CRC_INIT;
     for (int i = FAB_HDR_W + LINE_W; i >= 0; i--) crc = crc_step(crc, bits[i]);
     crc_dat = crc;
   endfunction
@@ -234,6 +234,11 @@ package bd_pkg;
 
   function automatic tag_t addr_tag(input line_addr_t addr);
     addr_tag = addr[LINE_ADDR_W-1:BANK_W+SET_W];
+  endfunction
+
+  // two lines that share a bank and a set compete for the same ways
+  function automatic logic same_set(input line_addr_t a, input line_addr_t b);
+    same_set = (addr_bank(a) == addr_bank(b)) && (addr_set(a) == addr_set(b));
   endfunction
 
   function automatic line_addr_t make_addr(input bank_t bank, input set_t set, input tag_t tag);

@@ -116,16 +116,7 @@ module bd_fwd
           lk_hit[b]   = 1'b1;
           lk_owner[b] = FWD_W'(f);
         end
-        if (recalling_q[f] && addr_bank(
-                addr_q[f]
-            ) == addr_bank(
-                lk_addr[b]
-            ) && addr_set(
-                addr_q[f]
-            ) == addr_set(
-                lk_addr[b]
-            ))
-          lk_ways[b][recall_way_q[f]] = 1'b1;
+        if (recalling_q[f] && same_set(addr_q[f], lk_addr[b])) lk_ways[b][recall_way_q[f]] = 1'b1;
       end
     end
   end

@@ -103,13 +103,6 @@ package bd_trk_pkg;
     holds_victim = release_victim || (vstate != VIC_NONE);
   endfunction
 
-  // verilator lint_off UNUSEDSIGNAL
-  // only the bank and set bits of the two addresses are compared
-  function automatic logic same_set(input line_addr_t a, input line_addr_t b);
-    same_set = (addr_bank(a) == addr_bank(b)) && (addr_set(a) == addr_set(b));
-  endfunction
-  // verilator lint_on UNUSEDSIGNAL
-
   function automatic logic [TRK_W-1:0] first_index(input logic [NUM_TRK-1:0] vector);
     first_index = '0;
     for (int i = NUM_TRK - 1; i >= 0; i--) if (vector[i]) first_index = TRK_W'(i);

@@ -4,6 +4,7 @@ VERILATOR ?= verilator
 SLANG ?= slang
 PYTHON ?= python3
 JOBS ?= $(shell nproc)
+ONLY ?=
 BUILD := build
 
 RTL_FULL := rtl/bd_l2.f
@@ -27,7 +28,7 @@ lint-reduced:
 	$(SLANG) -q -f $(RTL_REDUCED) -f dv/models/models.f --top bd_l2
 
 test:
-	SIM_CMD='$(SIM_CMD)' SIM_RANDOM_INIT='$(SIM_RANDOM_INIT)' $(PYTHON) dv/run_tests.py --jobs $(JOBS) --logs $(BUILD)/test
+	SIM_CMD='$(SIM_CMD)' SIM_RANDOM_INIT='$(SIM_RANDOM_INIT)' $(PYTHON) dv/run_tests.py --jobs $(JOBS) --logs $(BUILD)/test $(if $(ONLY),--only $(ONLY))
 
 elab: elab-full elab-reduced
 

@@ -107,8 +107,3 @@ Verification gaps
    * - The core egress reservation has no formal proof.
      - Its proof did not finish within 15 minutes at full size and was left
        out of ``make formal``.
-   * - The testbench's home model poisons a line lost to a cluster reset when
-       its transaction ends even if a PutM wrote the line after the reset.
-     - Rule 9 of ``interface.rst`` keeps such a PutM. The model is stricter
-       than the rule, so no test can pass on a stale read because of it, but
-       a test may see poison where the block's user would see data.

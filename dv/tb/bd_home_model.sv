@@ -28,6 +28,7 @@ module bd_home_model
     bit requester_gone;
     bit fwd_moved;
     bit lost;
+    bit written;
     longint unsigned opened;
   } txn_t;
 
@@ -80,6 +81,7 @@ module bd_home_model
     txn.requester_gone = 0;
     txn.fwd_moved = 0;
     txn.lost = 0;
+    txn.written = 0;
     txn.opened = 0;
     return txn;
   endfunction
@@ -145,12 +147,14 @@ module bd_home_model
 
   // An open transaction poisons the line only when it ends, because an owner that has
   // not yet seen its forward can still store. The line is listed at once, since the
-  // requester may be served the poisoned line before then.
+  // requester may be served the poisoned line before then. A PutM that wrote memory
+  // since the ClusterReset keeps the line.
   function automatic void lose_line(ref home_line_t entry, input line_addr_t addr);
     if (!entry.txn.busy) begin
       poison_lost(entry, addr);
       return;
     end
+    if (entry.txn.written) return;
     entry.txn.lost = 1;
     reset_poisoned[addr] = 1;
   endfunction
@@ -423,6 +427,8 @@ module bd_home_model
       lines[addr] = entry;
       return;
     end
+    entry.txn.lost = 0;
+    entry.txn.written = 1;
     if (!msg.poison && reset_poisoned.exists(addr)) reset_poisoned.delete(addr);
     lines[addr] = entry;
   endfunction
@@ -449,6 +455,7 @@ module bd_home_model
         home_line_t entry;
         entry = lines[addr];
         entry.sharers[cluster] = 0;
+        entry.txn.written = 0;
 
         // lines whose only good copy was in the reset cluster
         if (entry.owner == cluster &&

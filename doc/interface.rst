@@ -385,6 +385,11 @@ the poison bit (``crc_hdr`` and ``crc_dat`` in ``bd_pkg``).
      - cluster, home
      - dirty victim written back
 
+The fabric round trip is counted at the block's ports, from the cycle a GetS
+is taken on the REQ port to the first cycle its Data is presented on the DAT
+port, with the home's own work included. Performance figures assume a round
+trip of 120 cycles.
+
 Every message about a request (Data, GrantX, Nack, Unblock, and the forwards
 with their answers) carries the requester's tag unchanged. A PutM carries a
 tag with the write-back buffer entry in ``entry``, that entry's generation and

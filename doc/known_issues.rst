@@ -15,15 +15,17 @@ Targets and tests
 
    * - Item
      - Reason
-   * - Remote reads reach 0.463 line per cycle against 0.5 (``top_remote_bw``,
+   * - Remote reads reach 0.474 line per cycle against 0.5 (``top_remote_bw``,
        marked ``known``).
-     - Two attempts were made. The block adds about 12 cycles to the
-       120-cycle round trip against a budget of 8: request to the fabric REQ
-       port takes about 7 cycles, and DAT to the first beat about 5, because
-       a GetS fill still reads the RAC line buffer so that readers merged in
-       the cycle the data arrives are served. The testbench itself spends
-       about 124 of the 128 cycles an ID may take, so the budget leaves
-       almost no room.
+     - With the 120-cycle round trip at the fabric ports, each of the 64
+       transaction IDs must turn around in 128 cycles. The second beat and
+       the GrantAck take two of the eight left, so the block has 6. It takes
+       13.6 on average: 7.9 from the core request to the GetS on the REQ
+       port, 5.0 from the DAT to the first beat and 0.7 from the GrantAck to
+       the next request on the ID. Two attempts at the RTL were made. The
+       DAT to first beat path is long because a GetS fill still reads the
+       RAC line buffer so that readers merged in the cycle the data arrives
+       are served.
    * - Layout signs off for ``bd_wbb`` only (``make pnr``).
      - Two attempts were made on ``bd_bank``. The second routes with no DRC
        violation and meets setup at both corners and hold at the slow corner,

@@ -29,6 +29,8 @@ module bd_fabric_model
   tb_msg_t shown[NUM_VNETS];
   bit showing[NUM_VNETS];
   bit out_stalled[NUM_VNETS];
+  bit dat_fresh;
+  longint unsigned gets_taken[logic [REQ_TAG_W-1:0]];
 
   function automatic tb_msg_t from_port(vnet_e vnet, logic [FAB_DAT_W-1:0] bits);
     /*verilator no_inline_task*/
@@ -60,6 +62,11 @@ module bd_fabric_model
     if (!check_dut_msg(msg)) return;
     dut_sent.push_back(msg);
     dut_sent_cycle.push_back(cycle);
+    if (timing_on && msg.hdr.msg_type == MSG_GETS) begin
+      gets_taken[msg.hdr.tag] = cycle;
+      if (core_req_taken.exists(msg.hdr.addr))
+        note_split(SPLIT_REQ, longint'(cycle - core_req_taken[msg.hdr.addr]));
+    end
 
     // the cluster holds a line alone when it sends it, so the data must be the latest
     if (msg.vnet == VNET_DAT && msg.poison) begin
@@ -103,6 +110,26 @@ module bd_fabric_model
     if (fabric_take(DUT_NODE, vnet, msg)) begin
       shown[vnet]   = msg;
       showing[vnet] = 1;
+      if (vnet == VNET_DAT) dat_fresh = 1;
+    end
+  endfunction
+
+  // A Data picked after its due cycle waited behind an earlier DAT that the block had not
+  // taken, so its round trip includes the block's own stall.
+  function automatic void dat_presented(tb_msg_t msg);
+    longint trip;
+    if (msg.hdr.msg_type != MSG_DATA || msg.hdr.src != HOME_NODE || msg.fault != 0) return;
+    dat_shown[msg.hdr.addr] = cycle;
+    if (!gets_taken.exists(msg.hdr.tag)) return;
+    trip = longint'(cycle - gets_taken[msg.hdr.tag]);
+    gets_taken.delete(msg.hdr.tag);
+    note_split(SPLIT_TRIP, trip);
+    if (cycle - 1 > msg.due) trips_held++;
+    else if (round_trip > 0 && fabric_jitter == 0 && trip != longint'(round_trip)) begin
+      trips_off++;
+      if (trips_off <= 4)
+        fail("fabric", $sformatf("round trip %0d cycles, configured %0d: %s", trip, round_trip,
+                                 msg_text(msg)));
     end
   endfunction
 
@@ -114,6 +141,8 @@ module bd_fabric_model
         for (int n = 0; n < NUM_NODES; n++) bag[n][v].delete();
       end
       dut_history.delete();
+      gets_taken.delete();
+      dat_fresh = 0;
       fab_req_out_ready <= 1'b0;
       fab_rsp_out_ready <= 1'b0;
       fab_dat_out_ready <= 1'b0;
@@ -121,6 +150,11 @@ module bd_fabric_model
       fab_rsp_in_valid  <= 1'b0;
       fab_dat_in_valid  <= 1'b0;
     end else begin
+      if (fab_dat_in_valid && dat_fresh) begin
+        dat_fresh = 0;
+        if (timing_on) dat_presented(shown[VNET_DAT]);
+      end
+
       // from the DUT
       if (fab_req_out_valid && fab_req_out_ready)
         take_from_dut(VNET_REQ, FAB_DAT_W'(fab_req_out_msg));

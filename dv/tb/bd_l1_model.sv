@@ -98,6 +98,9 @@ module bd_l1_model
   logic rsp_first_poison;
   int rsp_first_latency;
   int snp_stall;
+  int reuse_id = -1;
+  bit ack_waiting[NUM_IDS];
+  longint unsigned ack_taken[NUM_IDS];
 
   function automatic line_entry_t line_of(line_addr_t addr);
     line_entry_t entry;
@@ -138,6 +141,7 @@ module bd_l1_model
 
   function automatic int free_id();
     int free[$];
+    if (reuse_id >= 0 && !requests[reuse_id].active) return reuse_id;
     for (int i = 0; i < NUM_IDS; i++) if (!requests[i].active) free.push_back(i);
     if (free.size() == 0) return -1;
     return free[rnd(free.size())];
@@ -283,7 +287,17 @@ module bd_l1_model
     if (first_beat > first_beat_max) first_beat_max = first_beat;
     responses_delivered++;
     push_srsp(SRSP_GRANTACK, id, '0, addr, '0, '0);
-    if (l1_mode == MODE_STREAM) evict(addr);
+    if (l1_mode == MODE_STREAM) begin
+      evict(addr);
+
+      // the miss queue offers the next request on this ID together with the GrantAck
+      requests[id].active = 0;
+      if (l1_ops_left[core] > 0 && may_send()) begin
+        reuse_id = id;
+        stream_issue();
+        reuse_id = -1;
+      end
+    end
   endfunction
 
   function automatic void take_response();
@@ -331,6 +345,10 @@ module bd_l1_model
           rsp_first_data = rsp_data;
           rsp_first_latency = int'(cycle - requests[rsp_id].handshake);
           rsp_first_poison = rsp_poison;
+          if (timing_on && dat_shown.exists(addr)) begin
+            note_split(SPLIT_DAT, longint'(cycle - dat_shown[addr]));
+            dat_shown.delete(addr);
+          end
         end else begin
           rsp_half = 0;
           if (rsp_id != rsp_first_id || addr != rsp_first_addr) begin
@@ -383,12 +401,28 @@ module bd_l1_model
     void'(srsp_queue.pop_front());
     if (item.op == SRSP_GRANTACK) begin
       line_entry_t entry;
-      requests[item.id].active = 0;
+      if (requests[item.id].active && requests[item.id].addr == item.addr)
+        requests[item.id].active = 0;
+      if (timing_on && requests[item.id].active && requests[item.id].sent)
+        note_split(SPLIT_ACK, longint'(requests[item.id].handshake) - longint'(cycle));
+      else if (timing_on) begin
+        ack_waiting[item.id] = 1;
+        ack_taken[item.id]   = cycle;
+      end
       entry = line_of(item.addr);
       entry.busy = 0;
       put_line(item.addr, entry);
       l1_busy[core]--;
     end
+  endfunction
+
+  function automatic void stream_issue();
+    cmd_kind_e kind;
+    int tries;
+    kind  = chance(stream_rdx_pct) ? CMD_STORE : CMD_LOAD;
+    tries = 0;
+    while (tries < 4 && !act(kind, stream_addr())) tries++;
+    if (tries < 4) l1_ops_left[core]--;
   endfunction
 
   function automatic line_addr_t stream_addr();
@@ -426,14 +460,7 @@ module bd_l1_model
         end
       end
       default: begin
-        if (l1_ops_left[core] > 0 && send_queue.size() == 0 && free_id() >= 0) begin
-          cmd_kind_e kind;
-          int tries;
-          kind  = chance(stream_rdx_pct) ? CMD_STORE : CMD_LOAD;
-          tries = 0;
-          while (tries < 4 && !act(kind, stream_addr())) tries++;
-          if (tries < 4) l1_ops_left[core]--;
-        end
+        if (l1_ops_left[core] > 0 && send_queue.size() == 0 && free_id() >= 0) stream_issue();
       end
     endcase
   endfunction
@@ -468,6 +495,7 @@ module bd_l1_model
     l1_busy[core] = 0;
     l1_wb[core] = 0;
     req_shown = 0;
+    ack_waiting = '{default: 0};
     srsp_shown = 0;
     srsp_second = 0;
     rsp_half = 0;
@@ -488,6 +516,11 @@ module bd_l1_model
         requests[req_current].sent = 1;
         requests[req_current].handshake = cycle;
         req_shown = 0;
+        if (timing_on) begin
+          core_req_taken[requests[req_current].addr] = cycle;
+          if (ack_waiting[req_current]) note_split(SPLIT_ACK, longint'(cycle - ack_taken[req_current]));
+          ack_waiting[req_current] = 0;
+        end
       end
       if (rsp_valid && rsp_ready) take_response();
       if (snp_valid && snp_ready) take_snoop();

@@ -23,6 +23,8 @@ package bd_tb_pkg;
   int srsp_gap_pct = 10;
   int dat_to_home_extra = 0;
   int remote_unblock_delay = 0;
+  int round_trip = 0;
+  bit fabric_in_order = 0;
   bit trace = 0;
 
   // poisoned data is counted instead of failing the test
@@ -161,6 +163,34 @@ package bd_tb_pkg;
   } rsp_rec_t;
 
   rsp_rec_t l1_rsp_log[NUM_CORES][$];
+
+  // remote read timing at the ports
+  typedef enum int {
+    SPLIT_REQ,
+    SPLIT_TRIP,
+    SPLIT_DAT,
+    SPLIT_ACK,
+    NUM_SPLITS
+  } split_e;
+
+  bit timing_on = 0;
+  longint unsigned core_req_taken[line_addr_t];
+  longint unsigned dat_shown[line_addr_t];
+  longint split_sum[NUM_SPLITS];
+  int split_count[NUM_SPLITS];
+  longint split_max[NUM_SPLITS];
+  int trips_off = 0;
+  int trips_held = 0;
+
+  function automatic void note_split(split_e which, longint value);
+    if (split_count[which] == 0 || value > split_max[which]) split_max[which] = value;
+    split_sum[which] += value;
+    split_count[which]++;
+  endfunction
+
+  function automatic real split_mean(split_e which);
+    return split_count[which] == 0 ? 0.0 : real'(split_sum[which]) / real'(split_count[which]);
+  endfunction
   int first_beat_max = 0;
   longint unsigned responses_delivered = 0;
   longint unsigned wback_delivered = 0;
@@ -229,9 +259,15 @@ package bd_tb_pkg;
   int faults_replay = 0;
   int msgs_to_dut = 0;
 
+  // With round_trip set, a GetS taken at the REQ port at cycle t has its Data on the DAT port
+  // at exactly t + round_trip when the home answers at once. The port register takes one cycle
+  // of the way back.
   function automatic int flight_time(tb_msg_t msg);
     int lat;
-    lat = fabric_lat + rnd(fabric_jitter + 1);
+    if (round_trip > 0) begin
+      lat = msg.hdr.dst == HOME_NODE ? round_trip / 2 : round_trip - round_trip / 2 - 1;
+      lat += int'(rnd(fabric_jitter + 1)) - fabric_jitter / 2;
+    end else lat = fabric_lat + rnd(fabric_jitter + 1);
     if (msg.vnet == VNET_DAT && msg.hdr.dst == HOME_NODE && msg.hdr.src == DUT_NODE)
       lat += dat_to_home_extra;
     return lat < 1 ? 1 : lat;
@@ -509,7 +545,10 @@ package bd_tb_pkg;
       for (int i = 0; i < bag[node][vnet].size(); i++)
       if (bag[node][vnet][i].due <= cycle) due.push_back(i);
       if (due.size() == 0) return 0;
-      pick = due[rnd(due.size())];
+      if (fabric_in_order) begin
+        pick = due[0];
+        foreach (due[k]) if (bag[node][vnet][due[k]].due < bag[node][vnet][pick].due) pick = due[k];
+      end else pick = due[rnd(due.size())];
       msg  = bag[node][vnet][pick];
       bag[node][vnet].delete(pick);
       return 1;

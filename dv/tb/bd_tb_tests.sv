@@ -748,19 +748,23 @@ module bd_tb_tests
                 "hits with 25%% RdX %0.2f per cycle, target 3.2", mixed_rate));
   endtask
 
-  task automatic test_remote_bw();
+  function automatic void show_split(string name, split_e which);
+    $display("METRIC %s_mean=%0.2f", name, split_mean(which));
+    $display("METRIC %s_max=%0d", name, split_max[which]);
+  endfunction
+
+  // Each core streams reads of lines no one holds. The rate is taken between the first and
+  // the last tenth of the lines, so the ramp at either end does not count.
+  task automatic stream_remote(int per_core, output real rate);
+    longint unsigned total;
     longint unsigned start_cycle;
-    longint unsigned start_count;
-    real rate;
-    quiet_channels();
-    fabric_lat = 60;
-    fabric_jitter = 0;
-    pool.delete();
+    longint unsigned stop_cycle;
     for (int c = 0; c < NUM_CORES; c++) stream_next[c] = {8'(c + 1), 32'h0};
-    power_on();
-    for (int c = 0; c < NUM_CORES; c++) l1_ops_left[c] = 500;
-    start_cycle = cycle;
-    start_count = responses_delivered;
+    for (int c = 0; c < NUM_CORES; c++) l1_ops_left[c] = per_core;
+    total = longint'(per_core) * NUM_CORES;
+    start_cycle = 0;
+    stop_cycle = 0;
+    timing_on = 1;
     l1_mode = MODE_STREAM;
     while (1) begin
       bit done;
@@ -768,25 +772,79 @@ module bd_tb_tests
       for (int c = 0; c < NUM_CORES; c++) if (l1_ops_left[c] != 0 || l1_busy[c] != 0) done = 0;
       if (done) break;
       @(posedge clk);
+      if (start_cycle == 0 && responses_delivered >= total / 10) start_cycle = cycle;
+      if (stop_cycle == 0 && responses_delivered >= total - total / 10) stop_cycle = cycle;
     end
-    rate = real'(responses_delivered - start_count) / real'(cycle - start_cycle);
     l1_mode = MODE_DIRECTED;
     wait_quiet();
-    begin
-      longint unsigned total;
-      int count;
-      total = 0;
-      count = 0;
-      for (int c = 0; c < NUM_CORES; c++)
-      for (int i = 0; i < l1_rsp_log[c].size(); i++) begin
-        total += longint'(l1_rsp_log[c][i].first_beat);
-        count++;
-      end
-      $display("mean first beat of a remote read: %0.1f cycles after the request, %0d round trip",
-               count == 0 ? 0.0 : real'(total) / real'(count), 2 * fabric_lat);
+    timing_on = 0;
+    rate = real'(total - 2 * (total / 10)) / real'(stop_cycle - start_cycle);
+    expect_that(responses_delivered == total, $sformatf(
+                "%0d lines delivered, %0d requested", responses_delivered, total));
+  endtask
+
+  task automatic test_remote_bw(bit reorder);
+    real rate;
+    quiet_channels();
+    if (round_trip == 0) round_trip = 120;
+    fabric_jitter = reorder ? 32 : 0;
+    fabric_in_order = !reorder;
+    pool.delete();
+    power_on();
+    stream_remote(500, rate);
+    $display("round trip %0d cycles at the ports, measured mean %0.1f over %0d reads, %0d held behind an earlier DAT",
+             round_trip, split_mean(SPLIT_TRIP), split_count[SPLIT_TRIP], trips_held);
+    show_split("remote_req_to_gets", SPLIT_REQ);
+    show_split("remote_dat_to_beat", SPLIT_DAT);
+    show_split("remote_grantack_to_req", SPLIT_ACK);
+    expect_that(split_count[SPLIT_TRIP] == 500 * NUM_CORES, $sformatf(
+                "%0d round trips measured", split_count[SPLIT_TRIP]));
+    expect_that(split_count[SPLIT_REQ] == 500 * NUM_CORES && split_count[SPLIT_DAT] == 500 * NUM_CORES,
+                "a request or a fill was not matched to its fabric message");
+    if (reorder) begin
+      $display("METRIC remote_lines_per_cycle_reorder=%0.3f", rate);
+      return;
     end
+    expect_that(trips_off == 0, $sformatf("%0d round trips differ from %0d", trips_off, round_trip));
     $display("METRIC remote_lines_per_cycle=%0.3f", rate);
     expect_that(rate >= 0.5, $sformatf("remote reads %0.3f lines per cycle, target 0.5", rate));
+  endtask
+
+  // one read at a time from an idle cluster
+  task automatic test_remote_latency();
+    longint sum;
+    int worst;
+    int count;
+    quiet_channels();
+    if (round_trip == 0) round_trip = 80;
+    fabric_jitter = 0;
+    fabric_in_order = 1;
+    power_on();
+    timing_on = 1;
+    sum = 0;
+    worst = 0;
+    count = 8;
+    for (int i = 0; i < count; i++) begin
+      int first_beat;
+      core_run(i % NUM_CORES, CMD_LOAD, line_at(i % NUM_BANKS, 40 + i, 'hE40 + i));
+      wait_quiet();
+      first_beat = l1_rsp_log[i%NUM_CORES][$].first_beat;
+      sum += first_beat;
+      if (first_beat > worst) worst = first_beat;
+    end
+    timing_on = 0;
+    expect_that(split_count[SPLIT_TRIP] == count && trips_off == 0 && trips_held == 0, $sformatf(
+                "%0d round trips measured, %0d differ from %0d, %0d held",
+                split_count[SPLIT_TRIP],
+                trips_off,
+                round_trip,
+                trips_held
+                ));
+    $display("first beat of a remote read at a %0d-cycle round trip: mean %0.1f, worst %0d cycles",
+             round_trip, real'(sum) / real'(count), worst);
+    $display("METRIC remote_first_beat_rt%0d=%0.1f", round_trip, real'(sum) / real'(count));
+    show_split("remote_req_to_gets_idle", SPLIT_REQ);
+    show_split("remote_dat_to_beat_idle", SPLIT_DAT);
   endtask
 
   task automatic test_faults();
@@ -2565,6 +2623,7 @@ module bd_tb_tests
     else seed = $urandom;
     if ($value$plusargs("fabric_lat=%d", value)) fabric_lat = value;
     if ($value$plusargs("fabric_jitter=%d", value)) fabric_jitter = value;
+    if ($value$plusargs("round_trip=%d", value)) round_trip = value;
     if ($value$plusargs("faults=%d", value)) fault_pct = value;
     if ($value$plusargs("req_bound=%d", value)) req_bound = value;
     if ($value$plusargs("budget=%d", value)) cycle_budget = value;
@@ -2588,7 +2647,9 @@ module bd_tb_tests
       "nack8": test_nack8();
       "grant_none": test_grant_none();
       "hit_throughput": test_hit_throughput();
-      "remote_bw": test_remote_bw();
+      "remote_bw": test_remote_bw(0);
+      "remote_bw_reorder": test_remote_bw(1);
+      "remote_latency": test_remote_latency();
       "faults": test_faults();
       "reset_cache": test_reset_cache();
       "reset_apb": test_reset_apb();

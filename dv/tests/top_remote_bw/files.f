@@ -1,3 +1,3 @@
 -f dv/tb/files.f
 +test=remote_bw
-+fabric_lat=60
++round_trip=120

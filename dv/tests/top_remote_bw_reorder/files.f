@@ -1,0 +1,3 @@
+-f dv/tb/files.f
++test=remote_bw_reorder
++round_trip=120

@@ -388,7 +388,8 @@ the poison bit (``crc_hdr`` and ``crc_dat`` in ``bd_pkg``).
 The fabric round trip is counted at the block's ports, from the cycle a GetS
 is taken on the REQ port to the first cycle its Data is presented on the DAT
 port, with the home's own work included. Performance figures assume a round
-trip of 120 cycles.
+trip of 120 cycles. The fabric may deliver a message more than once, and
+every copy arrives within 1,024 cycles of the sending of the original.
 
 Every message about a request (Data, GrantX, Nack, Unblock, and the forwards
 with their answers) carries the requester's tag unchanged. A PutM carries a
@@ -411,7 +412,9 @@ in S from a core that still holds it in S.
 The home answers exactly one of Data, GrantX or Nack per attempt. After a
 Nack the cluster retries after a random delay from a window that starts at
 ``BACKOFF_BASE`` cycles and doubles per attempt up to 256, with the attempt
-number advanced. From ``ESC_THRESHOLD`` attempts on, the request is escalated
+number advanced by one. Each new request of a RAC entry has the entry's
+generation advanced by one and attempt 0, and so does each PutM of a
+write-back buffer entry. From ``ESC_THRESHOLD`` attempts on, the request is escalated
 and retries within the base window.
 
 When the granted line has been written into the L2's tags and directory, the
@@ -458,14 +461,15 @@ The home and the other clusters are testbench models. The home follows these
 rules, which the cluster depends on.
 
 1. The home handles one transaction per line. While busy it answers GetS,
-   GetX and Upg with Nack.
+   GetX and Upg with Nack, except as rule 8 says for attempt 15.
 2. A transaction ends when the home has the requester's Unblock and, if it
    sent a forward, the owner's answer (FwdAck, ShWb, ShAck or NackSD). The
    owner of the line changes to the requester when the transaction ends.
 3. When the home Nacks an escalated request, it reserves the line for the
    first escalated requester it Nacked while the line was busy, and Nacks
    every other request for the line until that requester's retry arrives.
-4. Every PutM is accepted at once, busy or not, and answered with WbAck. A
+4. Every PutM is accepted at once, busy or not, and answered with WbAck
+   (held back only as rule 8 says). A
    PutM from the owner of record writes memory and leaves the line with no
    owner, unless a transaction is open whose requester has already sent a
    PutM for the line, because the requester's data is then newer. While a
@@ -476,12 +480,24 @@ rules, which the cluster depends on.
    and serves the requester from memory.
 6. An Upg from a cluster that is not a sharer is served as a GetX.
 7. Invalidation acks are collected at the home.
-8. The home accepts a request only if its tag is newer than the last tag it
-   accepted from that cluster and entry (a higher generation, or the same
-   generation and a higher attempt, within a window of half the counter's
-   range), and a PutM only if it is newer than the last PutM from that
-   cluster and buffer entry. An Unblock or forward answer counts only if it
-   matches the open transaction. Any other message is dropped and logged.
+8. For each cluster and RAC entry the home keeps the one request tag that
+   the entry may send next, and drops every other request from it. After a
+   Nack this is the same generation with the attempt one higher. Once the
+   home has opened the request's transaction it is the next generation with
+   attempt 0. Until the entry's first request after a ClusterReset any
+   generation with attempt 0 is taken. A request with attempt 15 is never
+   Nacked. It waits until the line has no transaction and is then served in
+   arrival order, ahead of any reservation, so the attempt number never
+   wraps. A generation number comes back after 16 transactions of the
+   entry, so the home opens a transaction for generation *g* only when
+   1,024 cycles have passed since it opened the last one for generation
+   *g* + 1 (modulo 16). Every copy of that older request has then arrived.
+   PutM follows the same rule per cluster and write-back buffer entry. The
+   next PutM has the next generation, and the WbAck for generation *g* is
+   held until 1,024 cycles after the home took the last PutM for generation
+   *g* + 1. A replayed request or PutM is therefore never taken as new.
+   An Unblock or forward answer counts only if it matches the open
+   transaction. Any other message is dropped and logged.
 9. On ClusterReset the home removes the cluster as sharer and owner,
    restarts its forward sequence at 0, and answers ClusterResetAck with the
    epoch of the ClusterReset. A transaction with another requester that

@@ -71,11 +71,6 @@ Design weaknesses
        ones.
      - A burst of more than four bad responses in consecutive cycles can go
        uncounted. ``top_faults`` logs 100% of its faults at 2%.
-   * - The home's replay check (rule 8 of ``interface.rst``) compares 4-bit
-       attempt numbers within half their range.
-     - A replayed request more than eight attempts old can be taken as new.
-       ``top_review_b`` replays only the last eight attempts.
-
    * - The forward handler picks write-back buffer reads by lowest entry.
      - A forward with a high entry number could wait behind a steady stream
        of lower ones. No test has shown it.

@@ -9,6 +9,8 @@ module bd_home_model
   localparam int HOME = 8;
   localparam int PER_CYCLE = 24;
   localparam int NUM_ENTRIES = 1 << RAC_W;
+  localparam int NUM_GENS = 1 << GEN_W;
+  localparam logic [ATTEMPT_W-1:0] LAST_ATTEMPT = '1;
 
   typedef struct {
     bit busy;
@@ -54,10 +56,25 @@ module bd_home_model
 
   bit registered[NUM_CLUSTERS];
   epoch_t epoch[NUM_CLUSTERS];
-  bit seen_req[NUM_CLUSTERS][NUM_ENTRIES];
-  logic [GEN_W+ATTEMPT_W-1:0] last_req[NUM_CLUSTERS][NUM_ENTRIES];
-  bit seen_putm[NUM_CLUSTERS][NUM_ENTRIES];
-  logic [GEN_W+ATTEMPT_W-1:0] last_putm[NUM_CLUSTERS][NUM_ENTRIES];
+  // the one tag each requester entry may send next
+  typedef enum int {
+    NEXT_ANY_GEN,
+    NEXT_TAG,
+    NEXT_NONE
+  } next_e;
+
+  next_e req_next[NUM_CLUSTERS][NUM_ENTRIES];
+  logic [GEN_W-1:0] req_gen[NUM_CLUSTERS][NUM_ENTRIES];
+  logic [ATTEMPT_W-1:0] req_attempt[NUM_CLUSTERS][NUM_ENTRIES];
+  longint unsigned req_opened[NUM_CLUSTERS][NUM_ENTRIES][NUM_GENS];
+  next_e putm_next[NUM_CLUSTERS][NUM_ENTRIES];
+  logic [GEN_W-1:0] putm_gen[NUM_CLUSTERS][NUM_ENTRIES];
+  longint unsigned putm_taken[NUM_CLUSTERS][NUM_ENTRIES][NUM_GENS];
+
+  // requests taken but not yet answered, and WbAcks held back
+  tb_msg_t parked[$];
+  tb_msg_t held_wback[$];
+  longint unsigned held_until[$];
   logic [SEQ_W-1:0] next_seq[NUM_CLUSTERS];
   fwd_record_t fwd_out[NUM_CLUSTERS][$];
   tb_msg_t fwd_hold[NUM_CLUSTERS][$];
@@ -112,14 +129,30 @@ module bd_home_model
       fail("home", $sformatf("dropped (%s): %s", why, msg_text(msg)));
   endfunction
 
-  function automatic bit newer(logic [GEN_W-1:0] gen, logic [ATTEMPT_W-1:0] attempt,
-                               logic [GEN_W+ATTEMPT_W-1:0] last);
-    logic [GEN_W-1:0] gen_step;
-    logic [ATTEMPT_W-1:0] attempt_step;
-    gen_step = gen - last[ATTEMPT_W+:GEN_W];
-    attempt_step = attempt - last[0+:ATTEMPT_W];
-    if (gen_step != 0) return gen_step < (1 << (GEN_W - 1));
-    return attempt_step != 0 && attempt_step < (1 << (ATTEMPT_W - 1));
+  function automatic void forget_tags(int cluster);
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      req_next[cluster][e]  = NEXT_ANY_GEN;
+      putm_next[cluster][e] = NEXT_ANY_GEN;
+      for (int g = 0; g < NUM_GENS; g++) begin
+        req_opened[cluster][e][g] = 0;
+        putm_taken[cluster][e][g] = 0;
+      end
+    end
+  endfunction
+
+  function automatic bit expected_tag(next_e next, logic [GEN_W-1:0] gen,
+                                      logic [ATTEMPT_W-1:0] attempt, req_tag_t tag);
+    case (next)
+      NEXT_ANY_GEN: return tag.attempt == 0;
+      NEXT_TAG: return tag.gen == gen && tag.attempt == attempt;
+      default: return 0;
+    endcase
+  endfunction
+
+  // A generation number comes back after NUM_GENS uses. Its next use may start only once
+  // every copy of its last use has arrived.
+  function automatic bit wrap_safe(longint unsigned last_use);
+    return last_use == 0 || cycle > last_use + longint'(FABRIC_LIFETIME);
   endfunction
 
   function automatic void send(msg_type_e msg_type, int dst, line_addr_t addr, req_tag_t tag);
@@ -261,43 +294,69 @@ module bd_home_model
 
   function automatic void take_request(tb_msg_t msg);
     int cluster;
-    line_addr_t addr;
-    home_line_t entry;
-    msg_type_e kind;
     logic [RAC_W-1:0] slot;
     cluster = int'(msg.hdr.src);
-    addr = msg.hdr.addr;
     slot = msg.hdr.tag.entry;
     if (cluster >= NUM_CLUSTERS || !registered[cluster] || msg.hdr.tag.cluster != cluster_t'(cluster)
         || msg.hdr.tag.epoch != epoch[cluster]) begin
       drop(msg, "epoch or cluster");
       return;
     end
-    if (seen_req[cluster][slot] && !newer(
-            msg.hdr.tag.gen, msg.hdr.tag.attempt, last_req[cluster][slot]
-        )) begin
-      drop(msg, "tag not newer");
+    if (!expected_tag(req_next[cluster][slot], req_gen[cluster][slot], req_attempt[cluster][slot],
+                      msg.hdr.tag)) begin
+      drop(msg, "tag not the next one of its entry");
       return;
     end
     if (msg.fault != 0) home_faults_taken++;
-    seen_req[cluster][slot] = 1;
-    last_req[cluster][slot] = {msg.hdr.tag.gen, msg.hdr.tag.attempt};
-    entry = line_of(addr);
+    req_next[cluster][slot] = NEXT_NONE;
+    if (!serve_request(msg, parked.size())) parked.push_back(msg);
+  endfunction
 
-    // busy or reserved for another requester
-    if (entry.txn.busy || (entry.reserved && !(entry.reserve_cluster == cluster &&
-                                               entry.reserve_entry == slot))) begin
+  function automatic bit parked_for(line_addr_t addr, int ahead);
+    for (int i = 0; i < ahead; i++) if (parked[i].hdr.addr == addr) return 1;
+    return 0;
+  endfunction
+
+  // The last attempt is never Nacked, so attempt numbers cannot wrap. It waits for the line,
+  // ahead of any reservation.
+  function automatic bit serve_request(tb_msg_t msg, int position);
+    int cluster;
+    line_addr_t addr;
+    home_line_t entry;
+    msg_type_e kind;
+    logic [RAC_W-1:0] slot;
+    bit busy;
+    cluster = int'(msg.hdr.src);
+    addr = msg.hdr.addr;
+    slot = msg.hdr.tag.entry;
+    entry = line_of(addr);
+    busy = entry.txn.busy || parked_for(addr, position);
+    if (msg.hdr.tag.attempt == LAST_ATTEMPT) begin
+      if (busy) return 0;
+    end else if (busy || (entry.reserved && !(entry.reserve_cluster == cluster &&
+                                              entry.reserve_entry == slot))) begin
       send(MSG_NACK, cluster, addr, msg.hdr.tag);
       home_nacks++;
+      req_next[cluster][slot] = NEXT_TAG;
+      req_gen[cluster][slot] = msg.hdr.tag.gen;
+      req_attempt[cluster][slot] = msg.hdr.tag.attempt + 1;
       if (msg.hdr.tag.escalated && !entry.reserved) begin
         entry.reserved = 1;
         entry.reserve_cluster = cluster;
         entry.reserve_entry = slot;
       end
       lines[addr] = entry;
-      return;
+      return 1;
     end
-    entry.reserved = 0;
+    if (!wrap_safe(req_opened[cluster][slot][GEN_W'(msg.hdr.tag.gen+1)])) begin
+      home_wrap_wait_cycles++;
+      return 0;
+    end
+    if (entry.reserve_cluster == cluster && entry.reserve_entry == slot) entry.reserved = 0;
+    req_next[cluster][slot] = NEXT_TAG;
+    req_gen[cluster][slot] = msg.hdr.tag.gen + 1;
+    req_attempt[cluster][slot] = 0;
+    req_opened[cluster][slot][msg.hdr.tag.gen] = cycle;
 
     // open the transaction
     kind = msg.hdr.msg_type;
@@ -320,6 +379,17 @@ module bd_home_model
                 (entry.sharers & ~(NUM_CLUSTERS'(1) << cluster)) != 0 ? GRANT_S : GRANT_E);
     end else invalidate_others(entry, addr);
     lines[addr] = entry;
+    return 1;
+  endfunction
+
+  function automatic void serve_parked();
+    tb_msg_t waiting[$];
+    waiting = parked;
+    parked.delete();
+    foreach (waiting[i]) begin
+      parked.push_back(waiting[i]);
+      if (serve_request(waiting[i], parked.size() - 1)) void'(parked.pop_back());
+    end
   endfunction
 
   function automatic bit matches_txn(home_line_t entry, tb_msg_t msg);
@@ -389,6 +459,25 @@ module bd_home_model
     lines[addr] = entry;
   endfunction
 
+  // the WbAck lets the entry send its next PutM
+  function automatic void release_wbacks();
+    for (int i = 0; i < held_wback.size(); i++)
+    if (wrap_safe(held_until[i])) begin
+      tb_msg_t ack;
+      int cluster;
+      logic [RAC_W-1:0] slot;
+      ack = held_wback[i];
+      cluster = int'(ack.hdr.dst);
+      slot = ack.hdr.tag.entry;
+      putm_next[cluster][slot] = NEXT_TAG;
+      putm_gen[cluster][slot] = ack.hdr.tag.gen + 1;
+      fabric_send(ack);
+      held_wback.delete(i);
+      held_until.delete(i);
+      i--;
+    end else home_wrap_wait_cycles++;
+  endfunction
+
   function automatic void take_putm(tb_msg_t msg);
     int cluster;
     line_addr_t addr;
@@ -402,16 +491,16 @@ module bd_home_model
       drop(msg, "epoch or cluster");
       return;
     end
-    if (seen_putm[cluster][slot] && !newer(
-            msg.hdr.tag.gen, msg.hdr.tag.attempt, last_putm[cluster][slot]
-        )) begin
-      drop(msg, "PutM tag not newer");
+    if (!expected_tag(putm_next[cluster][slot], putm_gen[cluster][slot], '0, msg.hdr.tag)) begin
+      drop(msg, "PutM tag not the next one of its entry");
       return;
     end
     if (msg.fault != 0) home_faults_taken++;
-    seen_putm[cluster][slot] = 1;
-    last_putm[cluster][slot] = {msg.hdr.tag.gen, msg.hdr.tag.attempt};
-    send(MSG_WBACK, cluster, addr, msg.hdr.tag);
+    putm_next[cluster][slot] = NEXT_NONE;
+    putm_taken[cluster][slot][msg.hdr.tag.gen] = cycle;
+    held_wback.push_back(make_msg(MSG_WBACK, HOME, cluster, addr, msg.hdr.tag));
+    held_until.push_back(putm_taken[cluster][slot][GEN_W'(msg.hdr.tag.gen+1)]);
+    release_wbacks();
     entry = line_of(addr);
     if (entry.owner == cluster && !(entry.txn.busy && entry.txn.putm_from_requester)) begin
       entry.data   = msg.data;
@@ -444,9 +533,12 @@ module bd_home_model
     if (!(registered[cluster] && epoch[cluster] == msg.hdr.dst_epoch)) begin
       registered[cluster] = 1;
       epoch[cluster] = msg.hdr.dst_epoch;
-      for (int e = 0; e < NUM_ENTRIES; e++) begin
-        seen_req[cluster][e]  = 0;
-        seen_putm[cluster][e] = 0;
+      forget_tags(cluster);
+      parked = parked.find(item) with (int'(item.hdr.src) != cluster);
+      for (int i = held_wback.size() - 1; i >= 0; i--)
+      if (int'(held_wback[i].hdr.dst) == cluster) begin
+        held_wback.delete(i);
+        held_until.delete(i);
       end
       next_seq[cluster] = '0;
       fwd_out[cluster].delete();
@@ -537,7 +629,7 @@ module bd_home_model
              ));
     end
     open_lines = still;
-    home_busy_lines = count;
+    home_busy_lines = count + parked.size() + held_wback.size();
   endfunction
 
   // answers before new requests
@@ -557,15 +649,16 @@ module bd_home_model
         next_seq[c] = '0;
         fwd_out[c].delete();
         fwd_hold[c].delete();
-        for (int e = 0; e < NUM_ENTRIES; e++) begin
-          seen_req[c][e]  = 0;
-          seen_putm[c][e] = 0;
-        end
+        forget_tags(c);
       end
+      parked.delete();
+      held_wback.delete();
+      held_until.delete();
     end else begin
       tb_msg_t msg;
       int taken;
       taken = 0;
+      serve_parked();
       while (taken < PER_CYCLE && next_message(
           msg
       )) begin
@@ -573,6 +666,7 @@ module bd_home_model
         taken++;
       end
       for (int c = 0; c < NUM_CLUSTERS; c++) release_forwards(c);
+      release_wbacks();
       count_open();
     end
   end

@@ -7,6 +7,7 @@ package bd_tb_pkg;
   localparam int NUM_VNETS = 4;
   localparam int DUT_NODE = 0;
   localparam int HISTORY_DEPTH = 64;
+  localparam int FABRIC_LIFETIME = 1024;
 
   // knobs, set from plusargs by the test sequencer
   string test_name = "";
@@ -334,6 +335,7 @@ package bd_tb_pkg;
   int home_faults_taken = 0;
   int home_duplicate_resets = 0;
   int home_reset_poisoned = 0;
+  int home_wrap_wait_cycles = 0;
 
   // home lines that a test follows, refreshed every cycle
   line_addr_t watch_lines[$];

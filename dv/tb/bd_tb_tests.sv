@@ -1330,15 +1330,18 @@ module bd_tb_tests
     remote_unblock_delay = 0;
     core_do(0, CMD_STORE, addr);
     wait_quiet();
-    // attempts wrap, so only the last half range of them is safe from acceptance as newer
+    // every attempt is replayed, the first included
     replays.delete();
     foreach (dut_sent[i])
       if (dut_sent[i].hdr.msg_type == MSG_GETX && dut_sent[i].hdr.addr == addr)
         replays.push_back(dut_sent[i]);
     $display("GetX attempts for %s: %0d", hex_addr(addr), replays.size());
-    while (replays.size() > (1 << (ATTEMPT_W - 1))) void'(replays.pop_front());
-    replays = replays.find(item) with (item.hdr.tag.escalated);
-    expect_that(replays.size() >= 1, "the GetX never escalated");
+    expect_that(replays.size() == 1 << ATTEMPT_W, $sformatf(
+                "%0d GetX attempts, expected the last one to wait at the home", replays.size()));
+    foreach (replays[i])
+      expect_that(replays[i].hdr.tag.attempt == ATTEMPT_W'(i), $sformatf(
+                  "GetX %0d has attempt %0d", i, replays[i].hdr.tag.attempt));
+    expect_that(replays[$].hdr.tag.escalated, "the GetX never escalated");
     remote_unblock_delay = 800;
     remote_do(1, CMD_LOAD, addr);
     cycles(100);
@@ -1354,6 +1357,50 @@ module bd_tb_tests
     core_run(2, CMD_LOAD, addr);
     wait_quiet();
     reg_write(REG_ESC_THRESHOLD, 32'h4);
+    replay_wrapped_generations();
+  endtask
+
+  // One core reuses each of its IDs at once, so its RAC entries wrap their generations
+  // faster than the fabric lifetime. Every GetS is copied to the home at the latest cycle
+  // the fabric allows.
+  task automatic replay_wrapped_generations();
+    int mark;
+    int copies;
+    int dropped;
+    int waits;
+    int saved_lat;
+    int saved_jitter;
+    saved_lat = fabric_lat;
+    saved_jitter = fabric_jitter;
+    fabric_lat = 4;
+    fabric_jitter = 0;
+    quiet_channels();
+    mark = dut_sent.size();
+    copies = 0;
+    dropped = home_faults_dropped;
+    waits = home_wrap_wait_cycles;
+    stream_next[0] = {8'hB0, 32'h0};
+    l1_ops_left[0] = 24 * 8;
+    l1_mode = MODE_STREAM;
+    while (l1_ops_left[0] != 0 || l1_busy[0] != 0 || mark < dut_sent.size()) begin
+      for (; mark < dut_sent.size(); mark++)
+      if (dut_sent[mark].hdr.msg_type == MSG_GETS) begin
+        home_inject(dut_sent[mark], 3, int'(dut_sent_cycle[mark] + FABRIC_LIFETIME - cycle));
+        copies++;
+      end
+      @(posedge clk);
+    end
+    l1_mode = MODE_DIRECTED;
+    fabric_lat = saved_lat;
+    fabric_jitter = saved_jitter;
+    cycles(FABRIC_LIFETIME + 8);
+    wait_quiet();
+    $display("%0d GetS copied at the fabric lifetime, generation wraps waited %0d cycles", copies,
+             home_wrap_wait_cycles - waits);
+    expect_that(copies >= 24 * 8, $sformatf("%0d GetS copied", copies));
+    expect_that(home_wrap_wait_cycles > waits, "no generation wrapped within the fabric lifetime");
+    expect_that(home_faults_dropped - dropped == copies && home_faults_taken == 0, $sformatf(
+                "home dropped %0d of %0d GetS copies", home_faults_dropped - dropped, copies));
   endtask
 
   // a ClusterReset held in the fabric, a duplicate of it, and a resend after a cache reset

@@ -101,6 +101,7 @@ module bd_fabric_model
       end
     end
     dut_received.push_back(shown[vnet]);
+    dut_received_cycle.push_back(cycle);
     showing[vnet] = 0;
   endfunction
 

@@ -356,6 +356,7 @@ package bd_tb_pkg;
 
   // messages the DUT took, and what it was given
   tb_msg_t dut_received[$];
+  longint unsigned dut_received_cycle[$];
   int faults_delivered = 0;
 
   // cache resets of the DUT

@@ -847,6 +847,116 @@ module bd_tb_tests
     show_split("remote_dat_to_beat_idle", SPLIT_DAT);
   endtask
 
+  // bad Data offered one a cycle, then every class counter and the log
+  task automatic check_dat_burst(tb_msg_t burst[$], err_class_e class_index, syndrome_e syndrome);
+    int mark;
+    int counts[NUM_ERR_CLASSES];
+    log_record_t records[$];
+    int overflow;
+    bit sent_to[line_addr_t];
+    int count;
+    count = burst.size();
+    reg_write(REG_CNT_CLEAR, 32'h1FF);
+    pop_log(records, overflow);
+    mark = dut_received.size();
+    foreach (burst[i]) begin
+      sent_to[burst[i].hdr.addr] = 1;
+      fabric_inject(burst[i]);
+    end
+    for (int waited = 0; waited < 200 && dut_received.size() < mark + count; waited++)
+      @(posedge clk);
+    expect_that(dut_received.size() == mark + count, $sformatf(
+                "%0d of %0d bad Data taken", dut_received.size() - mark, count));
+    if (dut_received.size() == mark + count)
+      $display("%0d bad Data for %s taken in %0d cycles", count, syndrome.name(),
+               dut_received_cycle[mark+count-1] - dut_received_cycle[mark] + 1);
+    cycles(100);
+    read_counters(counts);
+    $display("class counters:%s", counts_text(counts));
+    for (int c = 0; c < NUM_ERR_CLASSES; c++)
+      expect_that(counts[c] == (c == class_index ? count : 0), $sformatf(
+                  "%s burst: class %0d counted %0d, expected %0d", syndrome.name(), c, counts[c],
+                  c == class_index ? count : 0));
+    pop_log(records, overflow);
+    $display("log: %0d records, overflow %0d", records.size(), overflow);
+    expect_that(records.size() == 16 && overflow == count - 16, $sformatf(
+                "%s burst: %0d log records and overflow %0d for %0d reports, expected 16 and %0d",
+                syndrome.name(),
+                records.size(),
+                overflow,
+                count,
+                count - 16
+                ));
+    foreach (records[i])
+    expect_that(records[i].syndrome == syndrome && records[i].msg_type == MSG_DATA &&
+                    sent_to.exists(records[i].addr), $sformatf(
+                "log record %0d: %s type %0d for %s", i, records[i].syndrome.name(),
+                records[i].msg_type, hex_addr(records[i].addr)));
+  endtask
+
+  // Data for idle RAC entries, then Data with a wrong generation or grant for waiting ones
+  task automatic test_dat_burst();
+    tb_msg_t burst[$];
+    tb_msg_t requests[$];
+    int unblocks;
+    int mark;
+    quiet_channels();
+    power_on();
+    core_run(0, CMD_LOAD, line_at(1, 30, 'hF80));
+    wait_quiet();
+    unblocks = count_sent(MSG_UNBLOCK, '0, 1);
+    for (int i = 0; i < 24; i++) begin
+      req_tag_t tag;
+      tb_msg_t msg;
+      line_addr_t addr;
+      addr = line_at(i % NUM_BANKS, 31, 'hF00 + i);
+      tag = '0;
+      tag.cluster = cluster_t'(DUT_NODE);
+      tag.epoch = dut_epoch;
+      tag.entry = RAC_W'(16 + i);
+      tag.gen = GEN_W'(i);
+      msg = make_msg(MSG_DATA, HOME_NODE, DUT_NODE, addr, tag);
+      msg.hdr.grant = GRANT_E;
+      msg.data = make_line(addr, 64'hBAD0 + i);
+      burst.push_back(msg);
+    end
+    check_dat_burst(burst, ERRC_PROTOCOL, SYN_NO_ENTRY);
+    expect_that(count_sent(MSG_UNBLOCK, '0, 1) == unblocks, "a bad Data was unblocked");
+
+    // the home's Data is held while the entries wait
+    hold_message(MSG_DATA, HOME_NODE, '0, 1, 1200, NUM_CORES);
+    mark = dut_sent.size();
+    for (int c = 0; c < NUM_CORES; c++) core_do(c, CMD_LOAD, line_at(c % NUM_BANKS, 33, 'hF40 + c));
+    for (int waited = 0; waited < 400 && count_sent(MSG_GETS, '0, 1) < NUM_CORES + 1; waited++)
+      @(posedge clk);
+    for (int i = mark; i < dut_sent.size(); i++)
+      if (dut_sent[i].hdr.msg_type == MSG_GETS) requests.push_back(dut_sent[i]);
+    expect_that(requests.size() == NUM_CORES, $sformatf("%0d GetS waiting", requests.size()));
+    burst.delete();
+    for (int k = 1; k <= 3; k++)
+      foreach (requests[i]) begin
+        tb_msg_t msg;
+        msg = make_msg(MSG_DATA, HOME_NODE, DUT_NODE, requests[i].hdr.addr, requests[i].hdr.tag);
+        msg.hdr.tag.gen += GEN_W'(k);
+        msg.hdr.grant = GRANT_E;
+        msg.data = make_line(requests[i].hdr.addr, 64'hBAD0 + k);
+        burst.push_back(msg);
+      end
+    check_dat_burst(burst, ERRC_STALE, SYN_STALE_TAG);
+
+    // the right tag with a grant a GetS never takes
+    foreach (burst[i]) begin
+      burst[i].hdr.tag = requests[i%NUM_CORES].hdr.tag;
+      burst[i].hdr.grant = GRANT_M;
+    end
+    check_dat_burst(burst, ERRC_PROTOCOL, SYN_UNEXPECTED);
+    expect_that(count_sent(MSG_UNBLOCK, '0, 1) == unblocks, "a bad Data was unblocked");
+    wait_cores();
+    wait_quiet();
+    expect_that(messages_held == NUM_CORES, $sformatf("%0d Data held", messages_held));
+    reg_write(REG_CNT_CLEAR, 32'h1FF);
+  endtask
+
   task automatic test_faults();
     if (fault_pct == 0) fault_pct = 2;
     rc_issue_pct = 25;
@@ -2698,6 +2808,7 @@ module bd_tb_tests
       "remote_bw_reorder": test_remote_bw(1);
       "remote_latency": test_remote_latency();
       "faults": test_faults();
+      "dat_burst": test_dat_burst();
       "reset_cache": test_reset_cache();
       "reset_apb": test_reset_apb();
       "ecc": test_ecc();
@@ -2725,7 +2836,7 @@ module bd_tb_tests
     endcase
 
     wait_quiet();
-    if (!(test_name inside {"faults", "grant_none", "reset_cache", "ecc", "review_d", "case_replayed_forward",
+    if (!(test_name inside {"faults", "grant_none", "dat_burst", "reset_cache", "ecc", "review_d", "case_replayed_forward",
                              "case_model_reset_upgrade_granted", "case_model_reset_forward_target",
                              "case_model_reset_stale_request", "case_model_reset_late_owner_store"}))
       expect_no_errors_logged();

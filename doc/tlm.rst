@@ -232,7 +232,8 @@ repeat offered sooner than 4,096 cycles, with another epoch, or in a cycle
 after the ack arrived is a violation.
 
 A reset with ``por_n`` low at any edge sets the expected epoch to 0. A reset
-without it advances the epoch by one, modulo 4. If the first reset of the
+without it advances the epoch by one, modulo 4. ``por_n`` low while
+``rst_n`` is high sets the epoch to 0 and changes nothing else. If the first reset of the
 simulation comes without ``por_n``, the epoch is taken from the first
 ClusterReset.
 

@@ -6,6 +6,7 @@ module bd_tb_tests
     output logic rst_n,
     output logic apb_rst_n,
     output logic por_n,
+    output logic model_por_n,
     output logic apb_psel,
     output logic apb_penable,
     output logic apb_pwrite,
@@ -204,6 +205,7 @@ module bd_tb_tests
 
   task automatic power_on();
     por_n <= 1'b0;
+    model_por_n <= 1'b0;
     rst_n <= 1'b0;
     apb_rst_n <= 1'b0;
     apb_psel <= 1'b0;
@@ -213,6 +215,7 @@ module bd_tb_tests
     apb_pwdata <= '0;
     cycles(8);
     por_n <= 1'b1;
+    model_por_n <= 1'b1;
     rst_n <= 1'b1;
     apb_rst_n <= 1'b1;
     wait_open();
@@ -1080,6 +1083,178 @@ module bd_tb_tests
     rc_mode = MODE_DIRECTED;
     wait_quiet();
     run_random(30);
+  endtask
+
+  typedef enum int {
+    DOMAIN_CACHE,
+    DOMAIN_APB,
+    DOMAIN_POR
+  } domain_e;
+
+  // a Nack that fails only the epoch check
+  function automatic tb_msg_t stale_nack(line_addr_t addr, epoch_t epoch);
+    req_tag_t tag;
+    tag = '0;
+    tag.cluster = cluster_t'(DUT_NODE);
+    tag.epoch = epoch;
+    tag.entry = RAC_W'(50);
+    return make_msg(MSG_NACK, HOME_NODE, DUT_NODE, addr, tag);
+  endfunction
+
+  task automatic drive_domain(domain_e domain, logic value);
+    case (domain)
+      DOMAIN_CACHE: rst_n <= value;
+      DOMAIN_APB: apb_rst_n <= value;
+      default: por_n <= value;
+    endcase
+  endtask
+
+  // A core request, a fabric message and an APB access are offered in the first cycle after
+  // one reset domain alone. The offers are queued at the falling edge before the release, so
+  // the models drive them from the release edge.
+  task automatic offer_after_reset(domain_e domain);
+    line_addr_t addr;
+    longint unsigned first_cycle;
+    longint unsigned nack_cycle;
+    int mark;
+    int waited;
+    bit ready;
+    bit error;
+    logic [APB_DATA_W-1:0] data;
+    epoch_t old_epoch;
+    int counts[NUM_ERR_CLASSES];
+    log_record_t records[$];
+    int overflow;
+    string name;
+    name = domain.name();
+    addr = line_at(int'(domain), 50, 'hF40 + int'(domain));
+    wait_quiet();
+    reg_write(REG_CNT_CLEAR, 32'h1FF);
+    pop_log(records, overflow);
+    old_epoch = dut_epoch;
+    mark = dut_received.size();
+
+    @(posedge clk);
+    drive_domain(domain, 1'b0);
+    if (domain == DOMAIN_CACHE) begin
+      dut_was_reset = 1;
+      cluster_acked = 0;
+    end
+    cycles(1);
+    if (domain == DOMAIN_CACHE) shadow_lose_all();
+    cycles(6);
+    @(negedge clk);
+    timing_on = 1;
+    core_do(0, CMD_LOAD, addr);
+    fabric_inject(stale_nack(addr, old_epoch + 2));
+    if (domain == DOMAIN_CACHE) l1_eager = 1;
+    @(posedge clk);
+    drive_domain(domain, 1'b1);
+    apb_release = 0;
+    apb_psel <= 1'b1;
+    apb_penable <= 1'b0;
+    apb_pwrite <= 1'b0;
+    apb_paddr <= REG_ID;
+    @(posedge clk);
+    first_cycle = cycle;
+    apb_penable <= 1'b1;
+    apb_complete(1, waited, ready, data, error);
+    expect_that(ready && !error && data == ID_VALUE, $sformatf(
+                "%s: APB read in the first cycle after the reset: PREADY %b PSLVERR %b ID %h",
+                name,
+                ready,
+                error,
+                data
+                ));
+
+    if (domain == DOMAIN_CACHE) begin
+      wait_open();
+      l1_eager = 0;
+    end
+    wait_core(0);
+    wait_quiet();
+    timing_on = 0;
+    expect_that(dut_received.size() > mark && dut_received[mark].hdr.msg_type == MSG_NACK,
+                $sformatf("%s: the stale Nack was not the first message taken", name));
+    nack_cycle = dut_received.size() > mark ? dut_received_cycle[mark] : 0;
+    $display("%s: request taken %0d cycles and fabric message %0d cycles after the reset ended",
+             name, core_req_taken[addr] - first_cycle, nack_cycle - first_cycle);
+    if (domain == DOMAIN_CACHE) begin
+      expect_that(dut_epoch == epoch_t'(old_epoch + 1), $sformatf(
+                  "%s: epoch %0d after %0d", name, dut_epoch, old_epoch));
+      expect_that(nack_cycle >= first_cycle + SWEEP_CYCLES && nack_cycle <= first_cycle +
+                      SWEEP_CYCLES + 1, $sformatf(
+                  "%s: fabric message taken %0d cycles after the reset, the sweep is %0d",
+                  name,
+                  nack_cycle - first_cycle,
+                  SWEEP_CYCLES
+                  ));
+      expect_that(core_req_taken[addr] > cluster_ack_cycle &&
+                      core_req_taken[addr] <= cluster_ack_cycle + 4, $sformatf(
+                  "%s: request taken at cycle %0d, ClusterResetAck at %0d",
+                  name,
+                  core_req_taken[addr],
+                  cluster_ack_cycle
+                  ));
+    end else begin
+      expect_that(dut_epoch == old_epoch, $sformatf(
+                  "%s: ClusterReset with epoch %0d", name, dut_epoch));
+      expect_that(nack_cycle == first_cycle, $sformatf(
+                  "%s: fabric message taken %0d cycles after the reset", name,
+                  nack_cycle - first_cycle));
+      expect_that(core_req_taken[addr] == first_cycle, $sformatf(
+                  "%s: core request taken %0d cycles after the reset",
+                  name,
+                  core_req_taken[addr] - first_cycle
+                  ));
+    end
+    reg_read(REG_STATUS, data);
+    expect_that(data[1:0] == 2'b11 && epoch_t'(data[5:4]) == dut_epoch, $sformatf(
+                "%s: STATUS %h, epoch %0d", name, data, dut_epoch));
+    read_counters(counts);
+    for (int c = 0; c < NUM_ERR_CLASSES; c++)
+      expect_that(counts[c] == (c == ERRC_STALE ? 1 : 0), $sformatf(
+                  "%s: class counters%s, expected the stale Nack only", name, counts_text(counts)));
+    pop_log(records, overflow);
+    expect_that(records.size() == 1 && overflow == 0 && records[0].syndrome == SYN_STALE_EPOCH &&
+                    records[0].addr == addr, $sformatf(
+                "%s: %0d log records, overflow %0d", name, records.size(), overflow));
+  endtask
+
+  // every reset domain alone, power-on first while the epoch is still 0
+  task automatic test_reset_ports();
+    int resets;
+    logic [APB_DATA_W-1:0] data;
+    ops = 150;
+    remote_ops = 60;
+    build_pool(pool_size, pool_conflict);
+    power_on();
+    resets = count_sent(MSG_CLRESET, '0, 1);
+    for (int c = 0; c < NUM_CORES; c++) l1_ops_left[c] = ops;
+    for (int r = 0; r < NUM_REMOTE; r++) rc_ops_left[r] = remote_ops;
+    l1_mode = MODE_RANDOM;
+    rc_mode = MODE_RANDOM;
+    cycles(200 + rnd(200));
+    por_n <= 1'b0;
+    cycles(2 + rnd(10));
+    por_n <= 1'b1;
+    cycles(200);
+    l1_mode = MODE_DIRECTED;
+    rc_mode = MODE_DIRECTED;
+    wait_quiet();
+    expect_that(count_sent(MSG_CLRESET, '0, 1) == resets, "power-on reset alone sent a ClusterReset");
+    expect_that(responses_delivered > 0, "no traffic");
+    reg_read(REG_STATUS, data);
+    expect_that(data[1:0] == 2'b11 && data[5:4] == 2'd0, $sformatf(
+                "STATUS %h after the power-on reset alone", data));
+    expect_only_classes('0);
+    read_back_pool();
+
+    quiet_channels();
+    offer_after_reset(DOMAIN_POR);
+    offer_after_reset(DOMAIN_APB);
+    offer_after_reset(DOMAIN_CACHE);
+    read_back_pool();
   endtask
 
   // testbench hooks for directed tests
@@ -2811,6 +2986,7 @@ module bd_tb_tests
       "dat_burst": test_dat_burst();
       "reset_cache": test_reset_cache();
       "reset_apb": test_reset_apb();
+      "reset_ports": test_reset_ports();
       "ecc": test_ecc();
       "review_a": test_review_a();
       "review_b": test_review_b();
@@ -2836,7 +3012,7 @@ module bd_tb_tests
     endcase
 
     wait_quiet();
-    if (!(test_name inside {"faults", "grant_none", "dat_burst", "reset_cache", "ecc", "review_d", "case_replayed_forward",
+    if (!(test_name inside {"faults", "grant_none", "dat_burst", "reset_ports", "reset_cache", "ecc", "review_d", "case_replayed_forward",
                              "case_model_reset_upgrade_granted", "case_model_reset_forward_target",
                              "case_model_reset_stale_request", "case_model_reset_late_owner_store"}))
       expect_no_errors_logged();

@@ -6,6 +6,7 @@ module tb;
   logic rst_n;
   logic apb_rst_n;
   logic por_n;
+  logic model_por_n;
   logic [CLUSTER_W-1:0] cluster_id;
 
   logic [NUM_CORES-1:0] core_req_valid;
@@ -109,11 +110,14 @@ module tb;
     );
   end
 
-  bd_fabric_model u_fabric (.*);
+  bd_fabric_model u_fabric (
+      .*,
+      .por_n(model_por_n)
+  );
 
   bd_home_model u_home (
       .clk  (clk),
-      .por_n(por_n)
+      .por_n(model_por_n)
   );
 
   for (genvar r = 1; r <= NUM_REMOTE; r++) begin : g_remote
@@ -121,7 +125,7 @@ module tb;
         .NODE(r)
     ) u_cluster (
         .clk  (clk),
-        .por_n(por_n)
+        .por_n(model_por_n)
     );
   end
 

@@ -986,6 +986,10 @@ void bd_tlm_tick(int64_t cycle, int rst_n, int por_n, int cid) {
     phase = PH_RESET;
     return;
   }
+  if (!por_n) {
+    epoch = 0;
+    epoch_known = 1;
+  }
   if (phase == PH_RESET) {
     phase = PH_SWEEP;
     sweep = 0;

@@ -414,8 +414,8 @@ Nack the cluster retries after a random delay from a window that starts at
 ``BACKOFF_BASE`` cycles and doubles per attempt up to 256, with the attempt
 number advanced by one. Each new request of a RAC entry has the entry's
 generation advanced by one and attempt 0, and so does each PutM of a
-write-back buffer entry. From ``ESC_THRESHOLD`` attempts on, the request is escalated
-and retries within the base window.
+write-back buffer entry. From ``ESC_THRESHOLD`` attempts on, the request is
+escalated and retries within the base window.
 
 When the granted line has been written into the L2's tags and directory, the
 cluster sends Unblock with the requester tag. Later messages from the cluster
@@ -487,15 +487,17 @@ rules, which the cluster depends on.
    attempt 0. Until the entry's first request after a ClusterReset any
    generation with attempt 0 is taken. A request with attempt 15 is never
    Nacked. It waits until the line has no transaction and is then served in
-   arrival order, ahead of any reservation, so the attempt number never
-   wraps. A generation number comes back after 16 transactions of the
-   entry, so the home opens a transaction for generation *g* only when
-   1,024 cycles have passed since it opened the last one for generation
-   *g* + 1 (modulo 16). Every copy of that older request has then arrived.
-   PutM follows the same rule per cluster and write-back buffer entry. The
-   next PutM has the next generation, and the WbAck for generation *g* is
-   held until 1,024 cycles after the home took the last PutM for generation
-   *g* + 1. A replayed request or PutM is therefore never taken as new.
+   arrival order, ahead of any reservation, and other requests for the line
+   are Nacked meanwhile, so the attempt number never wraps. A generation
+   number comes back after 16 transactions of the entry, so the home opens
+   a transaction for generation *g* only when more than 1,024 cycles have
+   passed since it opened the last one for generation *g* + 1 (modulo 16),
+   and a request that would open one sooner waits. Every copy of that older
+   request has then arrived. PutM follows the same rule per cluster and
+   write-back buffer entry. The next PutM has the next generation, and the
+   WbAck for generation *g* is held until more than 1,024 cycles after the
+   home took the last PutM for generation *g* + 1. A replayed request or
+   PutM is therefore never taken as new.
    An Unblock or forward answer counts only if it matches the open
    transaction. Any other message is dropped and logged.
 9. On ClusterReset the home removes the cluster as sharer and owner,

@@ -101,6 +101,11 @@ Verification gaps
        binary.
    * - The testbench declares no cover points.
      - Coverage is measured on lines and branches only.
+   * - The home's replay rule (rule 8 of ``interface.rst``) leaves copies
+       sent before a ClusterReset to the epoch check.
+     - The epoch is two bits, so four cache resets within the 1,024-cycle
+       copy lifetime would let such a copy through. Only the reduced build's
+       64-cycle sweep makes that possible, and no test does it.
    * - The core egress reservation has no formal proof.
      - Its proof did not finish within 15 minutes at full size and was left
        out of ``make formal``.

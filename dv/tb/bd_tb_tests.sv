@@ -6,6 +6,7 @@ module bd_tb_tests
     output logic rst_n,
     output logic apb_rst_n,
     output logic por_n,
+    output logic model_por_n,
     output logic apb_psel,
     output logic apb_penable,
     output logic apb_pwrite,
@@ -204,6 +205,7 @@ module bd_tb_tests
 
   task automatic power_on();
     por_n <= 1'b0;
+    model_por_n <= 1'b0;
     rst_n <= 1'b0;
     apb_rst_n <= 1'b0;
     apb_psel <= 1'b0;
@@ -213,6 +215,7 @@ module bd_tb_tests
     apb_pwdata <= '0;
     cycles(8);
     por_n <= 1'b1;
+    model_por_n <= 1'b1;
     rst_n <= 1'b1;
     apb_rst_n <= 1'b1;
     wait_open();
@@ -748,19 +751,23 @@ module bd_tb_tests
                 "hits with 25%% RdX %0.2f per cycle, target 3.2", mixed_rate));
   endtask
 
-  task automatic test_remote_bw();
+  function automatic void show_split(string name, split_e which);
+    $display("METRIC %s_mean=%0.2f", name, split_mean(which));
+    $display("METRIC %s_max=%0d", name, split_max[which]);
+  endfunction
+
+  // Each core streams reads of lines no one holds. The rate is taken between the first and
+  // the last tenth of the lines, so the ramp at either end does not count.
+  task automatic stream_remote(int per_core, output real rate);
+    longint unsigned total;
     longint unsigned start_cycle;
-    longint unsigned start_count;
-    real rate;
-    quiet_channels();
-    fabric_lat = 60;
-    fabric_jitter = 0;
-    pool.delete();
+    longint unsigned stop_cycle;
     for (int c = 0; c < NUM_CORES; c++) stream_next[c] = {8'(c + 1), 32'h0};
-    power_on();
-    for (int c = 0; c < NUM_CORES; c++) l1_ops_left[c] = 500;
-    start_cycle = cycle;
-    start_count = responses_delivered;
+    for (int c = 0; c < NUM_CORES; c++) l1_ops_left[c] = per_core;
+    total = longint'(per_core) * NUM_CORES;
+    start_cycle = 0;
+    stop_cycle = 0;
+    timing_on = 1;
     l1_mode = MODE_STREAM;
     while (1) begin
       bit done;
@@ -768,25 +775,189 @@ module bd_tb_tests
       for (int c = 0; c < NUM_CORES; c++) if (l1_ops_left[c] != 0 || l1_busy[c] != 0) done = 0;
       if (done) break;
       @(posedge clk);
+      if (start_cycle == 0 && responses_delivered >= total / 10) start_cycle = cycle;
+      if (stop_cycle == 0 && responses_delivered >= total - total / 10) stop_cycle = cycle;
     end
-    rate = real'(responses_delivered - start_count) / real'(cycle - start_cycle);
     l1_mode = MODE_DIRECTED;
     wait_quiet();
-    begin
-      longint unsigned total;
-      int count;
-      total = 0;
-      count = 0;
-      for (int c = 0; c < NUM_CORES; c++)
-      for (int i = 0; i < l1_rsp_log[c].size(); i++) begin
-        total += longint'(l1_rsp_log[c][i].first_beat);
-        count++;
-      end
-      $display("mean first beat of a remote read: %0.1f cycles after the request, %0d round trip",
-               count == 0 ? 0.0 : real'(total) / real'(count), 2 * fabric_lat);
+    timing_on = 0;
+    rate = real'(total - 2 * (total / 10)) / real'(stop_cycle - start_cycle);
+    expect_that(responses_delivered == total, $sformatf(
+                "%0d lines delivered, %0d requested", responses_delivered, total));
+  endtask
+
+  task automatic test_remote_bw(bit reorder);
+    real rate;
+    quiet_channels();
+    if (round_trip == 0) round_trip = 120;
+    fabric_jitter = reorder ? 32 : 0;
+    fabric_in_order = !reorder;
+    pool.delete();
+    power_on();
+    stream_remote(500, rate);
+    $display("round trip %0d cycles at the ports, measured mean %0.1f over %0d reads, %0d held behind an earlier DAT",
+             round_trip, split_mean(SPLIT_TRIP), split_count[SPLIT_TRIP], trips_held);
+    show_split("remote_req_to_gets", SPLIT_REQ);
+    show_split("remote_dat_to_beat", SPLIT_DAT);
+    show_split("remote_grantack_to_req", SPLIT_ACK);
+    expect_that(split_count[SPLIT_TRIP] == 500 * NUM_CORES, $sformatf(
+                "%0d round trips measured", split_count[SPLIT_TRIP]));
+    expect_that(split_count[SPLIT_REQ] == 500 * NUM_CORES && split_count[SPLIT_DAT] == 500 * NUM_CORES,
+                "a request or a fill was not matched to its fabric message");
+    if (reorder) begin
+      $display("METRIC remote_lines_per_cycle_reorder=%0.3f", rate);
+      return;
     end
+    expect_that(trips_off == 0, $sformatf("%0d round trips differ from %0d", trips_off, round_trip));
     $display("METRIC remote_lines_per_cycle=%0.3f", rate);
     expect_that(rate >= 0.5, $sformatf("remote reads %0.3f lines per cycle, target 0.5", rate));
+  endtask
+
+  // one read at a time from an idle cluster
+  task automatic test_remote_latency();
+    longint sum;
+    int worst;
+    int count;
+    quiet_channels();
+    if (round_trip == 0) round_trip = 80;
+    fabric_jitter = 0;
+    fabric_in_order = 1;
+    power_on();
+    timing_on = 1;
+    sum = 0;
+    worst = 0;
+    count = 8;
+    for (int i = 0; i < count; i++) begin
+      int first_beat;
+      core_run(i % NUM_CORES, CMD_LOAD, line_at(i % NUM_BANKS, 40 + i, 'hE40 + i));
+      wait_quiet();
+      first_beat = l1_rsp_log[i%NUM_CORES][$].first_beat;
+      sum += first_beat;
+      if (first_beat > worst) worst = first_beat;
+    end
+    timing_on = 0;
+    expect_that(split_count[SPLIT_TRIP] == count && trips_off == 0 && trips_held == 0, $sformatf(
+                "%0d round trips measured, %0d differ from %0d, %0d held",
+                split_count[SPLIT_TRIP],
+                trips_off,
+                round_trip,
+                trips_held
+                ));
+    $display("first beat of a remote read at a %0d-cycle round trip: mean %0.1f, worst %0d cycles",
+             round_trip, real'(sum) / real'(count), worst);
+    $display("METRIC remote_first_beat_rt%0d=%0.1f", round_trip, real'(sum) / real'(count));
+    show_split("remote_req_to_gets_idle", SPLIT_REQ);
+    show_split("remote_dat_to_beat_idle", SPLIT_DAT);
+  endtask
+
+  // bad Data offered one a cycle, then every class counter and the log
+  task automatic check_dat_burst(tb_msg_t burst[$], err_class_e class_index, syndrome_e syndrome);
+    int mark;
+    int counts[NUM_ERR_CLASSES];
+    log_record_t records[$];
+    int overflow;
+    bit sent_to[line_addr_t];
+    int count;
+    count = burst.size();
+    reg_write(REG_CNT_CLEAR, 32'h1FF);
+    pop_log(records, overflow);
+    mark = dut_received.size();
+    foreach (burst[i]) begin
+      sent_to[burst[i].hdr.addr] = 1;
+      fabric_inject(burst[i]);
+    end
+    for (int waited = 0; waited < 200 && dut_received.size() < mark + count; waited++)
+      @(posedge clk);
+    expect_that(dut_received.size() == mark + count, $sformatf(
+                "%0d of %0d bad Data taken", dut_received.size() - mark, count));
+    if (dut_received.size() == mark + count)
+      $display("%0d bad Data for %s taken in %0d cycles", count, syndrome.name(),
+               dut_received_cycle[mark+count-1] - dut_received_cycle[mark] + 1);
+    cycles(100);
+    read_counters(counts);
+    $display("class counters:%s", counts_text(counts));
+    for (int c = 0; c < NUM_ERR_CLASSES; c++)
+      expect_that(counts[c] == (c == class_index ? count : 0), $sformatf(
+                  "%s burst: class %0d counted %0d, expected %0d", syndrome.name(), c, counts[c],
+                  c == class_index ? count : 0));
+    pop_log(records, overflow);
+    $display("log: %0d records, overflow %0d", records.size(), overflow);
+    expect_that(records.size() == 16 && overflow == count - 16, $sformatf(
+                "%s burst: %0d log records and overflow %0d for %0d reports, expected 16 and %0d",
+                syndrome.name(),
+                records.size(),
+                overflow,
+                count,
+                count - 16
+                ));
+    foreach (records[i])
+    expect_that(records[i].syndrome == syndrome && records[i].msg_type == MSG_DATA &&
+                    sent_to.exists(records[i].addr), $sformatf(
+                "log record %0d: %s type %0d for %s", i, records[i].syndrome.name(),
+                records[i].msg_type, hex_addr(records[i].addr)));
+  endtask
+
+  // Data for idle RAC entries, then Data with a wrong generation or grant for waiting ones
+  task automatic test_dat_burst();
+    tb_msg_t burst[$];
+    tb_msg_t requests[$];
+    int unblocks;
+    int mark;
+    quiet_channels();
+    power_on();
+    core_run(0, CMD_LOAD, line_at(1, 30, 'hF80));
+    wait_quiet();
+    unblocks = count_sent(MSG_UNBLOCK, '0, 1);
+    for (int i = 0; i < 24; i++) begin
+      req_tag_t tag;
+      tb_msg_t msg;
+      line_addr_t addr;
+      addr = line_at(i % NUM_BANKS, 31, 'hF00 + i);
+      tag = '0;
+      tag.cluster = cluster_t'(DUT_NODE);
+      tag.epoch = dut_epoch;
+      tag.entry = RAC_W'(16 + i);
+      tag.gen = GEN_W'(i);
+      msg = make_msg(MSG_DATA, HOME_NODE, DUT_NODE, addr, tag);
+      msg.hdr.grant = GRANT_E;
+      msg.data = make_line(addr, 64'hBAD0 + i);
+      burst.push_back(msg);
+    end
+    check_dat_burst(burst, ERRC_PROTOCOL, SYN_NO_ENTRY);
+    expect_that(count_sent(MSG_UNBLOCK, '0, 1) == unblocks, "a bad Data was unblocked");
+
+    // the home's Data is held while the entries wait
+    hold_message(MSG_DATA, HOME_NODE, '0, 1, 1200, NUM_CORES);
+    mark = dut_sent.size();
+    for (int c = 0; c < NUM_CORES; c++) core_do(c, CMD_LOAD, line_at(c % NUM_BANKS, 33, 'hF40 + c));
+    for (int waited = 0; waited < 400 && count_sent(MSG_GETS, '0, 1) < NUM_CORES + 1; waited++)
+      @(posedge clk);
+    for (int i = mark; i < dut_sent.size(); i++)
+      if (dut_sent[i].hdr.msg_type == MSG_GETS) requests.push_back(dut_sent[i]);
+    expect_that(requests.size() == NUM_CORES, $sformatf("%0d GetS waiting", requests.size()));
+    burst.delete();
+    for (int k = 1; k <= 3; k++)
+      foreach (requests[i]) begin
+        tb_msg_t msg;
+        msg = make_msg(MSG_DATA, HOME_NODE, DUT_NODE, requests[i].hdr.addr, requests[i].hdr.tag);
+        msg.hdr.tag.gen += GEN_W'(k);
+        msg.hdr.grant = GRANT_E;
+        msg.data = make_line(requests[i].hdr.addr, 64'hBAD0 + k);
+        burst.push_back(msg);
+      end
+    check_dat_burst(burst, ERRC_STALE, SYN_STALE_TAG);
+
+    // the right tag with a grant a GetS never takes
+    foreach (burst[i]) begin
+      burst[i].hdr.tag = requests[i%NUM_CORES].hdr.tag;
+      burst[i].hdr.grant = GRANT_M;
+    end
+    check_dat_burst(burst, ERRC_PROTOCOL, SYN_UNEXPECTED);
+    expect_that(count_sent(MSG_UNBLOCK, '0, 1) == unblocks, "a bad Data was unblocked");
+    wait_cores();
+    wait_quiet();
+    expect_that(messages_held == NUM_CORES, $sformatf("%0d Data held", messages_held));
+    reg_write(REG_CNT_CLEAR, 32'h1FF);
   endtask
 
   task automatic test_faults();
@@ -912,6 +1083,178 @@ module bd_tb_tests
     rc_mode = MODE_DIRECTED;
     wait_quiet();
     run_random(30);
+  endtask
+
+  typedef enum int {
+    DOMAIN_CACHE,
+    DOMAIN_APB,
+    DOMAIN_POR
+  } domain_e;
+
+  // a Nack that fails only the epoch check
+  function automatic tb_msg_t stale_nack(line_addr_t addr, epoch_t epoch);
+    req_tag_t tag;
+    tag = '0;
+    tag.cluster = cluster_t'(DUT_NODE);
+    tag.epoch = epoch;
+    tag.entry = RAC_W'(50);
+    return make_msg(MSG_NACK, HOME_NODE, DUT_NODE, addr, tag);
+  endfunction
+
+  task automatic drive_domain(domain_e domain, logic value);
+    case (domain)
+      DOMAIN_CACHE: rst_n <= value;
+      DOMAIN_APB: apb_rst_n <= value;
+      default: por_n <= value;
+    endcase
+  endtask
+
+  // A core request, a fabric message and an APB access are offered in the first cycle after
+  // one reset domain alone. The offers are queued at the falling edge before the release, so
+  // the models drive them from the release edge.
+  task automatic offer_after_reset(domain_e domain);
+    line_addr_t addr;
+    longint unsigned first_cycle;
+    longint unsigned nack_cycle;
+    int mark;
+    int waited;
+    bit ready;
+    bit error;
+    logic [APB_DATA_W-1:0] data;
+    epoch_t old_epoch;
+    int counts[NUM_ERR_CLASSES];
+    log_record_t records[$];
+    int overflow;
+    string name;
+    name = domain.name();
+    addr = line_at(int'(domain), 50, 'hF40 + int'(domain));
+    wait_quiet();
+    reg_write(REG_CNT_CLEAR, 32'h1FF);
+    pop_log(records, overflow);
+    old_epoch = dut_epoch;
+    mark = dut_received.size();
+
+    @(posedge clk);
+    drive_domain(domain, 1'b0);
+    if (domain == DOMAIN_CACHE) begin
+      dut_was_reset = 1;
+      cluster_acked = 0;
+    end
+    cycles(1);
+    if (domain == DOMAIN_CACHE) shadow_lose_all();
+    cycles(6);
+    @(negedge clk);
+    timing_on = 1;
+    core_do(0, CMD_LOAD, addr);
+    fabric_inject(stale_nack(addr, old_epoch + 2));
+    if (domain == DOMAIN_CACHE) l1_eager = 1;
+    @(posedge clk);
+    drive_domain(domain, 1'b1);
+    apb_release = 0;
+    apb_psel <= 1'b1;
+    apb_penable <= 1'b0;
+    apb_pwrite <= 1'b0;
+    apb_paddr <= REG_ID;
+    @(posedge clk);
+    first_cycle = cycle;
+    apb_penable <= 1'b1;
+    apb_complete(1, waited, ready, data, error);
+    expect_that(ready && !error && data == ID_VALUE, $sformatf(
+                "%s: APB read in the first cycle after the reset: PREADY %b PSLVERR %b ID %h",
+                name,
+                ready,
+                error,
+                data
+                ));
+
+    if (domain == DOMAIN_CACHE) begin
+      wait_open();
+      l1_eager = 0;
+    end
+    wait_core(0);
+    wait_quiet();
+    timing_on = 0;
+    expect_that(dut_received.size() > mark && dut_received[mark].hdr.msg_type == MSG_NACK,
+                $sformatf("%s: the stale Nack was not the first message taken", name));
+    nack_cycle = dut_received.size() > mark ? dut_received_cycle[mark] : 0;
+    $display("%s: request taken %0d cycles and fabric message %0d cycles after the reset ended",
+             name, core_req_taken[addr] - first_cycle, nack_cycle - first_cycle);
+    if (domain == DOMAIN_CACHE) begin
+      expect_that(dut_epoch == epoch_t'(old_epoch + 1), $sformatf(
+                  "%s: epoch %0d after %0d", name, dut_epoch, old_epoch));
+      expect_that(nack_cycle >= first_cycle + SWEEP_CYCLES && nack_cycle <= first_cycle +
+                      SWEEP_CYCLES + 1, $sformatf(
+                  "%s: fabric message taken %0d cycles after the reset, the sweep is %0d",
+                  name,
+                  nack_cycle - first_cycle,
+                  SWEEP_CYCLES
+                  ));
+      expect_that(core_req_taken[addr] > cluster_ack_cycle &&
+                      core_req_taken[addr] <= cluster_ack_cycle + 4, $sformatf(
+                  "%s: request taken at cycle %0d, ClusterResetAck at %0d",
+                  name,
+                  core_req_taken[addr],
+                  cluster_ack_cycle
+                  ));
+    end else begin
+      expect_that(dut_epoch == old_epoch, $sformatf(
+                  "%s: ClusterReset with epoch %0d", name, dut_epoch));
+      expect_that(nack_cycle == first_cycle, $sformatf(
+                  "%s: fabric message taken %0d cycles after the reset", name,
+                  nack_cycle - first_cycle));
+      expect_that(core_req_taken[addr] == first_cycle, $sformatf(
+                  "%s: core request taken %0d cycles after the reset",
+                  name,
+                  core_req_taken[addr] - first_cycle
+                  ));
+    end
+    reg_read(REG_STATUS, data);
+    expect_that(data[1:0] == 2'b11 && epoch_t'(data[5:4]) == dut_epoch, $sformatf(
+                "%s: STATUS %h, epoch %0d", name, data, dut_epoch));
+    read_counters(counts);
+    for (int c = 0; c < NUM_ERR_CLASSES; c++)
+      expect_that(counts[c] == (c == ERRC_STALE ? 1 : 0), $sformatf(
+                  "%s: class counters%s, expected the stale Nack only", name, counts_text(counts)));
+    pop_log(records, overflow);
+    expect_that(records.size() == 1 && overflow == 0 && records[0].syndrome == SYN_STALE_EPOCH &&
+                    records[0].addr == addr, $sformatf(
+                "%s: %0d log records, overflow %0d", name, records.size(), overflow));
+  endtask
+
+  // every reset domain alone, power-on first while the epoch is still 0
+  task automatic test_reset_ports();
+    int resets;
+    logic [APB_DATA_W-1:0] data;
+    ops = 150;
+    remote_ops = 60;
+    build_pool(pool_size, pool_conflict);
+    power_on();
+    resets = count_sent(MSG_CLRESET, '0, 1);
+    for (int c = 0; c < NUM_CORES; c++) l1_ops_left[c] = ops;
+    for (int r = 0; r < NUM_REMOTE; r++) rc_ops_left[r] = remote_ops;
+    l1_mode = MODE_RANDOM;
+    rc_mode = MODE_RANDOM;
+    cycles(200 + rnd(200));
+    por_n <= 1'b0;
+    cycles(2 + rnd(10));
+    por_n <= 1'b1;
+    cycles(200);
+    l1_mode = MODE_DIRECTED;
+    rc_mode = MODE_DIRECTED;
+    wait_quiet();
+    expect_that(count_sent(MSG_CLRESET, '0, 1) == resets, "power-on reset alone sent a ClusterReset");
+    expect_that(responses_delivered > 0, "no traffic");
+    reg_read(REG_STATUS, data);
+    expect_that(data[1:0] == 2'b11 && data[5:4] == 2'd0, $sformatf(
+                "STATUS %h after the power-on reset alone", data));
+    expect_only_classes('0);
+    read_back_pool();
+
+    quiet_channels();
+    offer_after_reset(DOMAIN_POR);
+    offer_after_reset(DOMAIN_APB);
+    offer_after_reset(DOMAIN_CACHE);
+    read_back_pool();
   endtask
 
   // testbench hooks for directed tests
@@ -1272,15 +1615,18 @@ module bd_tb_tests
     remote_unblock_delay = 0;
     core_do(0, CMD_STORE, addr);
     wait_quiet();
-    // attempts wrap, so only the last half range of them is safe from acceptance as newer
+    // every attempt is replayed, the first included
     replays.delete();
     foreach (dut_sent[i])
       if (dut_sent[i].hdr.msg_type == MSG_GETX && dut_sent[i].hdr.addr == addr)
         replays.push_back(dut_sent[i]);
     $display("GetX attempts for %s: %0d", hex_addr(addr), replays.size());
-    while (replays.size() > (1 << (ATTEMPT_W - 1))) void'(replays.pop_front());
-    replays = replays.find(item) with (item.hdr.tag.escalated);
-    expect_that(replays.size() >= 1, "the GetX never escalated");
+    expect_that(replays.size() == 1 << ATTEMPT_W, $sformatf(
+                "%0d GetX attempts, expected the last one to wait at the home", replays.size()));
+    foreach (replays[i])
+      expect_that(replays[i].hdr.tag.attempt == ATTEMPT_W'(i), $sformatf(
+                  "GetX %0d has attempt %0d", i, replays[i].hdr.tag.attempt));
+    expect_that(replays[$].hdr.tag.escalated, "the GetX never escalated");
     remote_unblock_delay = 800;
     remote_do(1, CMD_LOAD, addr);
     cycles(100);
@@ -1296,6 +1642,50 @@ module bd_tb_tests
     core_run(2, CMD_LOAD, addr);
     wait_quiet();
     reg_write(REG_ESC_THRESHOLD, 32'h4);
+    replay_wrapped_generations();
+  endtask
+
+  // One core reuses each of its IDs at once, so its RAC entries wrap their generations
+  // faster than the fabric lifetime. Every GetS is copied to the home at the latest cycle
+  // the fabric allows.
+  task automatic replay_wrapped_generations();
+    int mark;
+    int copies;
+    int dropped;
+    int waits;
+    int saved_lat;
+    int saved_jitter;
+    saved_lat = fabric_lat;
+    saved_jitter = fabric_jitter;
+    fabric_lat = 4;
+    fabric_jitter = 0;
+    quiet_channels();
+    mark = dut_sent.size();
+    copies = 0;
+    dropped = home_faults_dropped;
+    waits = home_wrap_wait_cycles;
+    stream_next[0] = {8'hB0, 32'h0};
+    l1_ops_left[0] = 24 * 8;
+    l1_mode = MODE_STREAM;
+    while (l1_ops_left[0] != 0 || l1_busy[0] != 0 || mark < dut_sent.size()) begin
+      for (; mark < dut_sent.size(); mark++)
+      if (dut_sent[mark].hdr.msg_type == MSG_GETS) begin
+        home_inject(dut_sent[mark], 3, int'(dut_sent_cycle[mark] + FABRIC_LIFETIME - cycle));
+        copies++;
+      end
+      @(posedge clk);
+    end
+    l1_mode = MODE_DIRECTED;
+    fabric_lat = saved_lat;
+    fabric_jitter = saved_jitter;
+    cycles(FABRIC_LIFETIME + 8);
+    wait_quiet();
+    $display("%0d GetS copied at the fabric lifetime, generation wraps waited %0d cycles", copies,
+             home_wrap_wait_cycles - waits);
+    expect_that(copies >= 24 * 8, $sformatf("%0d GetS copied", copies));
+    expect_that(home_wrap_wait_cycles > waits, "no generation wrapped within the fabric lifetime");
+    expect_that(home_faults_dropped - dropped == copies && home_faults_taken == 0, $sformatf(
+                "home dropped %0d of %0d GetS copies", home_faults_dropped - dropped, copies));
   endtask
 
   // a ClusterReset held in the fabric, a duplicate of it, and a resend after a cache reset
@@ -2565,6 +2955,7 @@ module bd_tb_tests
     else seed = $urandom;
     if ($value$plusargs("fabric_lat=%d", value)) fabric_lat = value;
     if ($value$plusargs("fabric_jitter=%d", value)) fabric_jitter = value;
+    if ($value$plusargs("round_trip=%d", value)) round_trip = value;
     if ($value$plusargs("faults=%d", value)) fault_pct = value;
     if ($value$plusargs("req_bound=%d", value)) req_bound = value;
     if ($value$plusargs("budget=%d", value)) cycle_budget = value;
@@ -2588,10 +2979,14 @@ module bd_tb_tests
       "nack8": test_nack8();
       "grant_none": test_grant_none();
       "hit_throughput": test_hit_throughput();
-      "remote_bw": test_remote_bw();
+      "remote_bw": test_remote_bw(0);
+      "remote_bw_reorder": test_remote_bw(1);
+      "remote_latency": test_remote_latency();
       "faults": test_faults();
+      "dat_burst": test_dat_burst();
       "reset_cache": test_reset_cache();
       "reset_apb": test_reset_apb();
+      "reset_ports": test_reset_ports();
       "ecc": test_ecc();
       "review_a": test_review_a();
       "review_b": test_review_b();
@@ -2617,7 +3012,7 @@ module bd_tb_tests
     endcase
 
     wait_quiet();
-    if (!(test_name inside {"faults", "grant_none", "reset_cache", "ecc", "review_d", "case_replayed_forward",
+    if (!(test_name inside {"faults", "grant_none", "dat_burst", "reset_ports", "reset_cache", "ecc", "review_d", "case_replayed_forward",
                              "case_model_reset_upgrade_granted", "case_model_reset_forward_target",
                              "case_model_reset_stale_request", "case_model_reset_late_owner_store"}))
       expect_no_errors_logged();

@@ -17,6 +17,9 @@ rtl/if/bd_trk_alloc_if.sv
 rtl/if/bd_wake_if.sv
 rtl/if/bd_wbb_alloc_if.sv
 rtl/if/bd_wbb_read_if.sv
+rtl/if/bd_fwd_intake_if.sv
+rtl/if/bd_fwd_recall_if.sv
+rtl/if/bd_fwd_answer_if.sv
 rtl/common/bd_fifo.sv
 rtl/common/bd_rr_arb.sv
 rtl/ram/bd_ram_sp.sv
@@ -47,6 +50,9 @@ rtl/rac/bd_rac_backoff.sv
 rtl/rac/bd_rac.sv
 rtl/wbb/bd_wbb.sv
 rtl/fwd/bd_fwd_window.sv
+rtl/fwd/bd_fwd_intake.sv
+rtl/fwd/bd_fwd_recall.sv
+rtl/fwd/bd_fwd_answer.sv
 rtl/fwd/bd_fwd.sv
 rtl/regs/bd_err_log.sv
 rtl/regs/bd_reset_ctl.sv

@@ -40,16 +40,9 @@ module bd_fwd
   line_addr_t addr_q[NUM_FWD];
   req_tag_t rtag_q[NUM_FWD];
   logic [SEQ_W-1:0] seq_q[NUM_FWD];
-  core_snp_op_e snp_op_q[NUM_FWD];
-  core_vec_t snp_todo_q[NUM_FWD];
-  core_vec_t snp_pend_q[NUM_FWD];
-  core_vec_t recall_cores_q[NUM_FWD];
   wbb_idx_t wbb_q[NUM_FWD];
   msg_type_e rsp_type_q[NUM_FWD];
-  logic [NUM_FWD-1:0] recalling_q;
-  way_t recall_way_q[NUM_FWD];
   logic [NUM_FWD-1:0] woken_q;
-  logic [NUM_FWD-1:0] rc_data_q;
   logic [NUM_FWD-1:0] ans_ok_q;
   logic [NUM_FWD-1:0] ans_dirty_q;
   logic [NUM_FWD-1:0] need_data_q;
@@ -105,57 +98,31 @@ module bd_fwd
     assign srsp[c].ready = srsp_ready[c];
   end
 
-  // recall lock seen by the banks' P1 lookups
-  always_comb begin
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      lk_hit[b]   = 1'b0;
-      lk_owner[b] = '0;
-      lk_ways[b]  = '0;
-      for (int f = NUM_FWD - 1; f >= 0; f--) begin
-        if (recalling_q[f] && addr_q[f] == lk_addr[b]) begin
-          lk_hit[b]   = 1'b1;
-          lk_owner[b] = FWD_W'(f);
-        end
-        if (recalling_q[f] && same_set(addr_q[f], lk_addr[b])) lk_ways[b][recall_way_q[f]] = 1'b1;
-      end
-    end
-  end
+  bd_fwd_intake_if intake_link ();
+  bd_fwd_recall_if recall_link ();
+  bd_fwd_answer_if answer_link ();
 
   // intake and the sequence window
   logic [NUM_FWD-1:0] free_vec;
-  fwd_idx_t free_idx;
   logic in_take;
-  logic in_bad;
-  syndrome_e seq_syn;
-  logic err_in_q;
-  err_rec_t err_in_rec_q;
+  fwd_idx_t free_idx;
   logic [NUM_FWD-1:0] answered;
-  logic [SEQ_W-1:0] answer_seq[NUM_FWD];
 
   always_comb begin
-    free_idx = '0;
-    for (int f = NUM_FWD - 1; f >= 0; f--) begin
-      free_vec[f] = (st_q[f] == F_IDLE);
-      if (free_vec[f]) free_idx = FWD_W'(f);
-    end
+    for (int f = 0; f < NUM_FWD; f++) free_vec[f] = (st_q[f] == F_IDLE);
   end
 
-  assign fwd_in.ready = (free_vec != '0) && !err_in_q;
-  assign in_take = fwd_in.valid && fwd_in.ready && (seq_syn == SYN_NONE);
-  assign in_bad = fwd_in.valid && fwd_in.ready && (seq_syn != SYN_NONE);
+  assign intake_link.idle = free_vec;
+  assign intake_link.answered = answered;
+  assign intake_link.answer_seq = seq_q;
+  assign in_take = intake_link.take;
+  assign free_idx = intake_link.take_idx;
 
-  always_comb begin
-    for (int f = 0; f < NUM_FWD; f++) answer_seq[f] = seq_q[f];
-  end
-
-  bd_fwd_window u_window (
+  bd_fwd_intake u_intake (
       .clk(clk),
       .rst_n(rst_n),
-      .check_seq(fwd_in.hdr.seq),
-      .check_syn(seq_syn),
-      .accept(in_take),
-      .answer_valid(answered),
-      .answer_seq(answer_seq)
+      .fwd_in(fwd_in),
+      .ent(intake_link.intake)
   );
 
   // line store: recalled data, then the line for the answers
@@ -203,54 +170,44 @@ module bd_fwd
   assign wst_write = wst_q;
   assign stg_write = !wst_q && (stg_q != '0);
 
-  // snoop responses, one core a cycle, only while the write port is free
-  logic [CORE_W-1:0] srsp_pick;
-  logic srsp_any;
-  logic srsp_open;
-  logic srsp_take;
-  // verilator lint_off UNUSEDSIGNAL
-  // the port names the core, and the transaction id belongs to GrantAck only
-  srsp_line_t srsp_cur;
-  // verilator lint_on UNUSEDSIGNAL
-  fwd_idx_t srsp_f;
-  logic srsp_ok;
-  logic srsp_data;
-  logic err_srsp_q;
-  err_rec_t err_srsp_rec_q;
+  // snoops and recalls
+  logic [NUM_BANKS-1:0] res_valid;
 
-  assign srsp_open = !wst_q && (stg_q == '0) && !err_srsp_q;
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++)
+    res_valid[b] = ev_valid[b] && ev[b].kind == EVT_FWD_RESULT && st_q[ev[b].fwd] == F_RES;
+  end
 
-  bd_rr_arb #(
-      .N(NUM_CORES)
-  ) u_srsp_arb (
+  always_comb begin
+    for (int f = 0; f < NUM_FWD; f++) recall_link.snooping[f] = (st_q[f] == F_SNOOP);
+  end
+
+  assign recall_link.addr = addr_q;
+  assign recall_link.res_valid = res_valid;
+  assign recall_link.res = ev;
+  assign recall_link.take = in_take;
+  assign recall_link.take_idx = free_idx;
+  assign recall_link.answered = answered;
+  assign recall_link.port_free = !wst_q && (stg_q == '0);
+
+  bd_fwd_recall u_recall (
       .clk(clk),
       .rst_n(rst_n),
-      .req(srsp_valid),
-      .advance(srsp_take),
-      // verilator lint_off PINCONNECTEMPTY
-      // the index is enough, the one-hot grant is not used
-      .gnt(),
-      // verilator lint_on PINCONNECTEMPTY
-      .gnt_idx(srsp_pick),
-      .gnt_valid(srsp_any)
+      .ent(recall_link.recall),
+      .snp_valid(snp_valid),
+      .snp_ready(snp_ready),
+      .snp_msg(snp_msg),
+      .srsp_valid(srsp_valid),
+      .srsp_msg(srsp_msg),
+      .srsp_ready(srsp_ready),
+      .lk_addr(lk_addr),
+      .lk_hit(lk_hit),
+      .lk_owner(lk_owner),
+      .lk_ways(lk_ways)
   );
 
   always_comb begin
-    srsp_ready = '0;
-    if (srsp_any && srsp_open) srsp_ready[srsp_pick] = 1'b1;
-  end
-
-  assign srsp_take = srsp_any && srsp_open;
-  assign srsp_cur = srsp_msg[srsp_pick];
-  assign srsp_f = srsp_cur.tag[FWD_W-1:0];
-  assign srsp_ok = srsp_cur.tag[SNP_TAG_FWD_BIT] && (srsp_cur.tag[SNP_TAG_FWD_BIT-1:FWD_W] == '0) &&
-      (st_q[srsp_f] == F_SNOOP) && snp_pend_q[srsp_f][srsp_pick] &&
-      (srsp_cur.addr == addr_q[srsp_f]) &&
-      (srsp_cur.op == SRSP_SNPACK || srsp_cur.op == SRSP_SNPACKDATA);
-  assign srsp_data = srsp_take && srsp_ok && (srsp_cur.op == SRSP_SNPACKDATA);
-
-  always_comb begin
-    store_we = wst_write || stg_write || srsp_data;
+    store_we = wst_write || stg_write || recall_link.write;
     if (wst_write) begin
       store_waddr = wst_fwd_q;
       store_wdata = {wst_poison_q, wst_data_q};
@@ -258,8 +215,8 @@ module bd_fwd
       store_waddr = stg_fwd_q[stg_bank];
       store_wdata = {stg_poison_q[stg_bank], stg_data_q[stg_bank]};
     end else begin
-      store_waddr = srsp_f;
-      store_wdata = {|srsp_cur.poison, srsp_cur.data};
+      store_waddr = recall_link.write_idx;
+      store_wdata = {recall_link.write_poison, recall_link.write_data};
     end
   end
 
@@ -337,10 +294,10 @@ module bd_fwd
     pass_out.addr = addr_q[off_f_q];
     pass_out.fwd = off_f_q;
     pass_out.fwd_type = type_q[off_f_q];
-    pass_out.cores = off_done_q ? recall_cores_q[off_f_q] : '0;
-    pass_out.has_data = off_done_q && rc_data_q[off_f_q];
-    pass_out.dirty = off_done_q && rc_data_q[off_f_q];
-    pass_out.poison = off_done_q && rc_data_q[off_f_q] && off_poison_q;
+    pass_out.cores = off_done_q ? recall_link.cores[off_f_q] : '0;
+    pass_out.has_data = off_done_q && recall_link.has_data[off_f_q];
+    pass_out.dirty = off_done_q && recall_link.has_data[off_f_q];
+    pass_out.poison = off_done_q && recall_link.has_data[off_f_q] && off_poison_q;
     pass_out.data = off_data_q;
   end
 
@@ -351,149 +308,44 @@ module bd_fwd
 
   assign off_fire = off_valid_q && !off_fill_q && pass_ready[off_bank];
 
-  // answers: DAT messages from a register loaded out of the store
-  logic [NUM_FWD-1:0] dat_vec;
-  logic [FWD_W-1:0] dat_pick;
-  logic dat_any;
-  logic dat_load;
-  logic dq_valid_q;
-  logic dq_fill_q;
-  fwd_idx_t dq_f_q;
-  line_t dq_data_q;
-  logic dq_poison_q;
+  // answers
   logic dat_fire;
-
-  always_comb begin
-    for (int f = 0; f < NUM_FWD; f++)
-    dat_vec[f] = (st_q[f] == F_SEND) && (need_data_q[f] || need_shwb_q[f]);
-  end
-
-  bd_rr_arb #(
-      .N(NUM_FWD)
-  ) u_dat_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .req(dat_vec),
-      .advance(dat_load),
-      // verilator lint_off PINCONNECTEMPTY
-      // the index is enough, the one-hot grant is not used
-      .gnt(),
-      // verilator lint_on PINCONNECTEMPTY
-      .gnt_idx(dat_pick),
-      .gnt_valid(dat_any)
-  );
-
-  // the offer slot reads first, the answer register when the port is left
-  assign dat_load = dat_any && !dq_valid_q && !off_load;
-  assign store_re = off_load || dat_load;
-  assign store_raddr = off_load ? FWD_W'(offer_pick) : FWD_W'(dat_pick);
-
-  always_comb begin
-    dat_out.hdr = '0;
-    dat_out.hdr.src = node_t'(cfg.cluster_id);
-    dat_out.hdr.addr = addr_q[dq_f_q];
-    dat_out.hdr.tag = rtag_q[dq_f_q];
-    dat_out.hdr.seq = seq_q[dq_f_q];
-    if (need_data_q[dq_f_q]) begin
-      dat_out.hdr.msg_type = MSG_DATA;
-      dat_out.hdr.dst = node_t'(rtag_q[dq_f_q].cluster);
-      if (type_q[dq_f_q] == MSG_FWDGETS) dat_out.hdr.grant = GRANT_S;
-      else dat_out.hdr.grant = ans_dirty_q[dq_f_q] ? GRANT_M : GRANT_E;
-    end else begin
-      dat_out.hdr.msg_type = MSG_SHWB;
-      dat_out.hdr.dst = HOME_NODE;
-      dat_out.hdr.dirty = 1'b1;
-    end
-  end
-
-  assign dat_out.valid = dq_valid_q && !dq_fill_q;
-  assign dat_out.data = dq_data_q;
-  assign dat_out.poison = dq_poison_q;
-  assign dat_fire = dat_out.valid && dat_out.ready;
-
-  // answers on RSP
-  logic [NUM_FWD-1:0] rsp_vec;
-  logic [FWD_W-1:0] rsp_pick;
-  logic rsp_any;
+  fwd_idx_t dq_f_q;
   logic rsp_fire;
+  fwd_idx_t rsp_pick;
 
   always_comb begin
-    // the answer to the home goes only after the data to the requester
-    for (int f = 0; f < NUM_FWD; f++)
-    rsp_vec[f] = (st_q[f] == F_SEND) && need_rsp_q[f] && !need_data_q[f];
+    for (int f = 0; f < NUM_FWD; f++) answer_link.sending[f] = (st_q[f] == F_SEND);
   end
 
-  bd_rr_arb #(
-      .N(NUM_FWD),
-      .HOLD(1'b1)
-  ) u_rsp_arb (
+  assign answer_link.need_data = need_data_q;
+  assign answer_link.need_shwb = need_shwb_q;
+  assign answer_link.need_rsp = need_rsp_q;
+  assign answer_link.dirty = ans_dirty_q;
+  assign answer_link.fwd_type = type_q;
+  assign answer_link.rsp_type = rsp_type_q;
+  assign answer_link.addr = addr_q;
+  assign answer_link.rtag = rtag_q;
+  assign answer_link.seq = seq_q;
+  assign answer_link.offer_load = off_load;
+  assign answer_link.store_rdata = store_rdata;
+  assign dat_fire = answer_link.dat_fire;
+  assign dq_f_q = answer_link.dat_idx;
+  assign rsp_fire = answer_link.rsp_fire;
+  assign rsp_pick = answer_link.rsp_idx;
+
+  bd_fwd_answer u_answer (
       .clk(clk),
       .rst_n(rst_n),
-      .req(rsp_vec),
-      .advance(rsp_fire),
-      // verilator lint_off PINCONNECTEMPTY
-      // the index is enough, the one-hot grant is not used
-      .gnt(),
-      // verilator lint_on PINCONNECTEMPTY
-      .gnt_idx(rsp_pick),
-      .gnt_valid(rsp_any)
+      .cfg(cfg),
+      .ent(answer_link.answer),
+      .rsp_out(rsp_out),
+      .dat_out(dat_out)
   );
 
-  always_comb begin
-    rsp_out.hdr = '0;
-    rsp_out.hdr.msg_type = rsp_type_q[rsp_pick];
-    rsp_out.hdr.src = node_t'(cfg.cluster_id);
-    rsp_out.hdr.dst = HOME_NODE;
-    rsp_out.hdr.addr = addr_q[rsp_pick];
-    rsp_out.hdr.tag = rtag_q[rsp_pick];
-    rsp_out.hdr.seq = seq_q[rsp_pick];
-  end
-
-  assign rsp_out.valid = rsp_any;
-  assign rsp_out.data = '0;
-  assign rsp_out.poison = 1'b0;
-  assign rsp_fire = rsp_out.valid && rsp_out.ready;
-
-  // recalls: one snoop port a core, each holding its offer until taken
-  logic [NUM_CORES-1:0] snp_fire;
-  fwd_idx_t snp_f[NUM_CORES];
-
-  for (genvar c = 0; c < NUM_CORES; c++) begin : g_snp
-    logic [NUM_FWD-1:0] want;
-    logic [FWD_W-1:0] pick;
-    logic any;
-
-    always_comb begin
-      for (int f = 0; f < NUM_FWD; f++) want[f] = (st_q[f] == F_SNOOP) && snp_todo_q[f][c];
-    end
-
-    bd_rr_arb #(
-        .N(NUM_FWD),
-        .HOLD(1'b1)
-    ) u_snp_arb (
-        .clk(clk),
-        .rst_n(rst_n),
-        .req(want),
-        .advance(snp_fire[c]),
-        // verilator lint_off PINCONNECTEMPTY
-        // the index is enough, the one-hot grant is not used
-        .gnt(),
-        // verilator lint_on PINCONNECTEMPTY
-        .gnt_idx(pick),
-        .gnt_valid(any)
-    );
-
-    assign snp_f[c] = FWD_W'(pick);
-    assign snp_valid[c] = any;
-    assign snp_fire[c] = any && snp_ready[c];
-
-    always_comb begin
-      snp_msg[c].core = CORE_W'(c);
-      snp_msg[c].op   = snp_op_q[pick];
-      snp_msg[c].addr = addr_q[pick];
-      snp_msg[c].tag  = {1'b1, (SNP_TAG_W - 1 - FWD_W)'(0), FWD_W'(pick)};
-    end
-  end
+  // the offer slot has the store's read port first
+  assign store_re = off_load || answer_link.load;
+  assign store_raddr = off_load ? FWD_W'(offer_pick) : answer_link.load_idx;
 
   // write-back buffer reads, one at a time
   logic [NUM_FWD-1:0] wbb_vec;
@@ -528,12 +380,13 @@ module bd_fwd
     end
   end
 
-  assign illegal_report = !err_in_q && !err_srsp_q && (illegal_vec != '0);
+  assign illegal_report = !intake_link.err_valid && !recall_link.err_valid && (illegal_vec != '0);
+  assign recall_link.err_taken = recall_link.err_valid && !intake_link.err_valid;
 
   always_comb begin
-    err.valid = err_in_q || err_srsp_q || (illegal_vec != '0);
-    if (err_in_q) err.rec = err_in_rec_q;
-    else if (err_srsp_q) err.rec = err_srsp_rec_q;
+    err.valid = intake_link.err_valid || recall_link.err_valid || (illegal_vec != '0);
+    if (intake_link.err_valid) err.rec = intake_link.err_rec;
+    else if (recall_link.err_valid) err.rec = recall_link.err_rec;
     else begin
       err.rec = '0;
       err.rec.syndrome = SYN_FWD_ILLEGAL;
@@ -542,36 +395,6 @@ module bd_fwd
       err.rec.src_node = HOME_NODE;
       err.rec.core = '0;
       err.rec.addr = addr_q[illegal_pick];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      err_in_q <= 1'b0;
-      err_in_rec_q <= '0;
-      err_srsp_q <= 1'b0;
-      err_srsp_rec_q <= '0;
-    end else begin
-      if (err_in_q) err_in_q <= 1'b0;
-      else if (err_srsp_q) err_srsp_q <= 1'b0;
-      if (in_bad) begin
-        err_in_q <= 1'b1;
-        err_in_rec_q.syndrome <= seq_syn;
-        err_in_rec_q.source <= ERR_SRC_FWD;
-        err_in_rec_q.msg_type <= fwd_in.hdr.msg_type;
-        err_in_rec_q.src_node <= fwd_in.hdr.src;
-        err_in_rec_q.core <= '0;
-        err_in_rec_q.addr <= fwd_in.hdr.addr;
-      end
-      if (srsp_take && !srsp_ok) begin
-        err_srsp_q <= 1'b1;
-        err_srsp_rec_q.syndrome <= SYN_SNP_NOT_PENDING;
-        err_srsp_rec_q.source <= ERR_SRC_FWD;
-        err_srsp_rec_q.msg_type <= 5'(srsp_cur.op);
-        err_srsp_rec_q.src_node <= '0;
-        err_srsp_rec_q.core <= srsp_pick;
-        err_srsp_rec_q.addr <= srsp_cur.addr;
-      end
     end
   end
 
@@ -584,11 +407,6 @@ module bd_fwd
       off_done_q <= 1'b0;
       off_data_q <= '0;
       off_poison_q <= 1'b0;
-      dq_valid_q <= 1'b0;
-      dq_fill_q <= 1'b0;
-      dq_f_q <= '0;
-      dq_data_q <= '0;
-      dq_poison_q <= 1'b0;
       stg_q <= '0;
       stg_poison_q <= '0;
       stg_dirty_q <= '0;
@@ -614,17 +432,6 @@ module bd_fwd
         off_data_q   <= store_rdata[LINE_W-1:0];
         off_poison_q <= store_rdata[LINE_W];
       end else if (off_fire) off_valid_q <= 1'b0;
-
-      // answer register
-      if (dat_load) begin
-        dq_valid_q <= 1'b1;
-        dq_fill_q <= 1'b1;
-        dq_f_q <= FWD_W'(dat_pick);
-      end else if (dq_fill_q) begin
-        dq_fill_q   <= 1'b0;
-        dq_data_q   <= store_rdata[LINE_W-1:0];
-        dq_poison_q <= store_rdata[LINE_W];
-      end else if (dat_fire && !(need_data_q[dq_f_q] && need_shwb_q[dq_f_q])) dq_valid_q <= 1'b0;
 
       // staging
       if (wst_write) wst_q <= 1'b0;
@@ -685,17 +492,10 @@ module bd_fwd
         addr_q[f] <= '0;
         rtag_q[f] <= '0;
         seq_q[f] <= '0;
-        snp_op_q[f] <= SNP_SHARED;
-        snp_todo_q[f] <= '0;
-        snp_pend_q[f] <= '0;
-        recall_cores_q[f] <= '0;
-        recall_way_q[f] <= '0;
         wbb_q[f] <= '0;
         rsp_type_q[f] <= MSG_NONE;
       end
-      recalling_q <= '0;
       woken_q <= '0;
-      rc_data_q <= '0;
       ans_ok_q <= '0;
       ans_dirty_q <= '0;
       need_data_q <= '0;
@@ -711,19 +511,9 @@ module bd_fwd
         end
       end
 
-      // snoops out, responses in
-      for (int c = 0; c < NUM_CORES; c++) begin
-        if (snp_fire[c]) begin
-          snp_todo_q[snp_f[c]][c] <= 1'b0;
-          snp_pend_q[snp_f[c]][c] <= 1'b1;
-        end
-      end
-      if (srsp_take && srsp_ok) begin
-        snp_pend_q[srsp_f][srsp_pick] <= 1'b0;
-        if (srsp_cur.op == SRSP_SNPACKDATA) rc_data_q[srsp_f] <= 1'b1;
-      end
+      // every snoop answered
       for (int f = 0; f < NUM_FWD; f++) begin
-        if (st_q[f] == F_SNOOP && snp_todo_q[f] == '0 && snp_pend_q[f] == '0) st_q[f] <= F_DONE;
+        if (st_q[f] == F_SNOOP && recall_link.done[f]) st_q[f] <= F_DONE;
       end
 
       // pass taken by the bank
@@ -732,8 +522,7 @@ module bd_fwd
 
       // bank results
       for (int b = 0; b < NUM_BANKS; b++) begin
-        if (ev_valid[b] && ev[b].kind == EVT_FWD_RESULT && st_q[ev[b].fwd] == F_RES) begin
-          recalling_q[ev[b].fwd] <= 1'b0;
+        if (res_valid[b]) begin
           if (ev[b].fwd_result != FWDR_WAIT) woken_q[ev[b].fwd] <= 1'b0;
           case (ev[b].fwd_result)
             FWDR_NOT_HELD: begin
@@ -741,17 +530,8 @@ module bd_fwd
               need_rsp_q[ev[b].fwd] <= 1'b1;
               rsp_type_q[ev[b].fwd] <= (type_q[ev[b].fwd] == MSG_INV) ? MSG_INVACK : MSG_NACKSD;
             end
-            FWDR_WAIT: st_q[ev[b].fwd] <= F_WAKE;
-            FWDR_RECALL: begin
-              st_q[ev[b].fwd] <= F_SNOOP;
-              recalling_q[ev[b].fwd] <= 1'b1;
-              snp_op_q[ev[b].fwd] <= ev[b].snp_op;
-              snp_todo_q[ev[b].fwd] <= ev[b].cores;
-              snp_pend_q[ev[b].fwd] <= '0;
-              recall_cores_q[ev[b].fwd] <= ev[b].cores;
-              recall_way_q[ev[b].fwd] <= ev[b].way;
-              rc_data_q[ev[b].fwd] <= 1'b0;
-            end
+            FWDR_WAIT:   st_q[ev[b].fwd] <= F_WAKE;
+            FWDR_RECALL: st_q[ev[b].fwd] <= F_SNOOP;
             FWDR_DATA: begin
               if (type_q[ev[b].fwd] == MSG_INV) begin
                 st_q[ev[b].fwd] <= F_SEND;
@@ -763,7 +543,7 @@ module bd_fwd
               st_q[ev[b].fwd]  <= F_WBB;
               wbb_q[ev[b].fwd] <= ev[b].wbb;
             end
-            default:   st_q[ev[b].fwd] <= F_ILLEGAL;
+            default:     st_q[ev[b].fwd] <= F_ILLEGAL;
           endcase
         end
       end
@@ -816,7 +596,6 @@ module bd_fwd
         if (answered[f]) begin
           st_q[f] <= F_IDLE;
           ans_ok_q[f] <= 1'b0;
-          rc_data_q[f] <= 1'b0;
         end
       end
 
@@ -827,9 +606,7 @@ module bd_fwd
         addr_q[free_idx] <= fwd_in.hdr.addr;
         rtag_q[free_idx] <= fwd_in.hdr.tag;
         seq_q[free_idx] <= fwd_in.hdr.seq;
-        recalling_q[free_idx] <= 1'b0;
         woken_q[free_idx] <= 1'b0;
-        rc_data_q[free_idx] <= 1'b0;
         ans_ok_q[free_idx] <= 1'b0;
         need_data_q[free_idx] <= 1'b0;
         need_shwb_q[free_idx] <= 1'b0;

@@ -171,11 +171,21 @@ module bd_fwd
   assign stg_write = !wst_q && (stg_q != '0);
 
   // snoops and recalls
+  logic [NUM_FWD-1:0] res_sel[NUM_BANKS];
   logic [NUM_BANKS-1:0] res_valid;
+  logic [NUM_BANKS-1:0] res_inv;
 
   always_comb begin
-    for (int b = 0; b < NUM_BANKS; b++)
-    res_valid[b] = ev_valid[b] && ev[b].kind == EVT_FWD_RESULT && st_q[ev[b].fwd] == F_RES;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      for (int f = 0; f < NUM_FWD; f++)
+      res_sel[b][f] = ev_valid[b] && ev[b].kind == EVT_FWD_RESULT && ev[b].fwd == FWD_W'(f);
+      res_valid[b] = 1'b0;
+      res_inv[b]   = 1'b0;
+      for (int f = 0; f < NUM_FWD; f++) begin
+        res_valid[b] = res_valid[b] | (res_sel[b][f] & (st_q[f] == F_RES));
+        res_inv[b]   = res_inv[b] | (res_sel[b][f] & (type_q[f] == MSG_INV));
+      end
+    end
   end
 
   always_comb begin
@@ -226,6 +236,10 @@ module bd_fwd
   logic [NUM_BANKS-1:0] bank_open;
   logic [NUM_BANKS-1:0] bank_want;
   logic [FWD_W-1:0] bank_pick[NUM_BANKS];
+  logic [NUM_FWD-1:0] bank_gnt[NUM_BANKS];
+  logic [NUM_BANKS-1:0] offer_gnt;
+  logic [NUM_FWD-1:0] offer_sel;
+  logic offer_done;
   bank_t offer_bank;
   logic [FWD_W-1:0] offer_pick;
   logic offer_any;
@@ -257,10 +271,7 @@ module bd_fwd
         .rst_n(rst_n),
         .req(want),
         .advance(off_load && offer_bank == BANK_W'(b)),
-        // verilator lint_off PINCONNECTEMPTY
-        // the index is enough, the one-hot grant is not used
-        .gnt(),
-        // verilator lint_on PINCONNECTEMPTY
+        .gnt(bank_gnt[b]),
         .gnt_idx(bank_pick[b]),
         .gnt_valid(bank_want[b])
     );
@@ -275,18 +286,24 @@ module bd_fwd
       .rst_n(rst_n),
       .req(bank_want & bank_open),
       .advance(off_load),
-      // verilator lint_off PINCONNECTEMPTY
-      // the index is enough, the one-hot grant is not used
-      .gnt(),
-      // verilator lint_on PINCONNECTEMPTY
+      .gnt(offer_gnt),
       .gnt_idx(offer_bank),
       .gnt_valid(offer_any)
   );
 
   assign offer_pick = bank_pick[offer_bank];
 
-  assign off_load   = offer_any && !off_valid_q;
-  assign off_bank   = addr_bank(addr_q[off_f_q]);
+  always_comb begin
+    offer_sel = '0;
+    for (int b = 0; b < NUM_BANKS; b++)
+    offer_sel = offer_sel | (bank_gnt[b] & {NUM_FWD{offer_gnt[b]}});
+    offer_done = 1'b0;
+    for (int f = 0; f < NUM_FWD; f++)
+    offer_done = offer_done | (offer_sel[f] & (st_q[f] == F_DONE));
+  end
+
+  assign off_load = offer_any && !off_valid_q;
+  assign off_bank = addr_bank(addr_q[off_f_q]);
 
   always_comb begin
     pass_out = '0;
@@ -349,7 +366,10 @@ module bd_fwd
 
   // write-back buffer reads, one at a time
   logic [NUM_FWD-1:0] wbb_vec;
+  logic [NUM_FWD-1:0] wbb_sel;
   fwd_idx_t wbb_pick;
+  wbb_idx_t wbb_idx;
+  line_addr_t wbb_addr;
   logic wbb_busy_q;
   fwd_idx_t wbb_f_q;
   logic wbb_issue;
@@ -362,21 +382,41 @@ module bd_fwd
     end
   end
 
-  assign wbb_issue   = (wbb_vec != '0) && !wbb_busy_q && !wst_q;
-  assign wbb_rd.req  = wbb_issue;
-  assign wbb_rd.idx  = wbb_q[wbb_pick];
-  assign wbb_rd.addr = addr_q[wbb_pick];
+  assign wbb_issue = (wbb_vec != '0) && !wbb_busy_q && !wst_q;
+  assign wbb_rd.req = wbb_issue;
+  assign wbb_sel = wbb_vec & (~wbb_vec + 1'b1);
+
+  always_comb begin
+    wbb_idx  = '0;
+    wbb_addr = '0;
+    for (int f = 0; f < NUM_FWD; f++) begin
+      wbb_idx  = wbb_idx | (wbb_q[f] & {WBB_W{wbb_sel[f]}});
+      wbb_addr = wbb_addr | (addr_q[f] & {LINE_ADDR_W{wbb_sel[f]}});
+    end
+  end
+
+  assign wbb_rd.idx  = wbb_idx;
+  assign wbb_rd.addr = wbb_addr;
 
   // error reports: intake, snoop responses, then illegal forwards
   logic [NUM_FWD-1:0] illegal_vec;
-  fwd_idx_t illegal_pick;
+  logic [NUM_FWD-1:0] illegal_sel;
+  logic [4:0] illegal_type;
+  line_addr_t illegal_addr;
   logic illegal_report;
 
   always_comb begin
-    illegal_pick = '0;
-    for (int f = NUM_FWD - 1; f >= 0; f--) begin
-      illegal_vec[f] = (st_q[f] == F_ILLEGAL);
-      if (illegal_vec[f]) illegal_pick = FWD_W'(f);
+    for (int f = 0; f < NUM_FWD; f++) illegal_vec[f] = (st_q[f] == F_ILLEGAL);
+  end
+
+  assign illegal_sel = illegal_vec & (~illegal_vec + 1'b1);
+
+  always_comb begin
+    illegal_type = '0;
+    illegal_addr = '0;
+    for (int f = 0; f < NUM_FWD; f++) begin
+      illegal_type = illegal_type | (type_q[f] & {5{illegal_sel[f]}});
+      illegal_addr = illegal_addr | (addr_q[f] & {LINE_ADDR_W{illegal_sel[f]}});
     end
   end
 
@@ -391,10 +431,10 @@ module bd_fwd
       err.rec = '0;
       err.rec.syndrome = SYN_FWD_ILLEGAL;
       err.rec.source = ERR_SRC_FWD;
-      err.rec.msg_type = type_q[illegal_pick];
+      err.rec.msg_type = illegal_type;
       err.rec.src_node = HOME_NODE;
       err.rec.core = '0;
-      err.rec.addr = addr_q[illegal_pick];
+      err.rec.addr = illegal_addr;
     end
   end
 
@@ -426,7 +466,7 @@ module bd_fwd
         off_valid_q <= 1'b1;
         off_fill_q <= 1'b1;
         off_f_q <= FWD_W'(offer_pick);
-        off_done_q <= (st_q[offer_pick] == F_DONE);
+        off_done_q <= offer_done;
       end else if (off_fill_q) begin
         off_fill_q   <= 1'b0;
         off_data_q   <= store_rdata[LINE_W-1:0];
@@ -468,7 +508,7 @@ module bd_fwd
       for (int b = 0; b < NUM_BANKS; b++) begin
         if (ev_valid[b] && ev[b].kind == EVT_FWD_RESULT) begin
           bank_busy_q[b] <= 1'b0;
-          bank_data_q[b] <= (ev[b].fwd_result == FWDR_DATA) && (type_q[ev[b].fwd] != MSG_INV);
+          bank_data_q[b] <= (ev[b].fwd_result == FWDR_DATA) && !res_inv[b];
         end
         if (fd_valid[b]) bank_data_q[b] <= 1'b0;
       end
@@ -480,7 +520,7 @@ module bd_fwd
   always_comb begin
     for (int f = 0; f < NUM_FWD; f++) begin
       answered[f] = ((st_q[f] == F_SEND) && !need_data_q[f] && !need_shwb_q[f] && !need_rsp_q[f]) ||
-          (illegal_report && illegal_pick == FWD_W'(f));
+          (illegal_report && illegal_sel[f]);
     end
   end
 
@@ -528,12 +568,12 @@ module bd_fwd
             FWDR_NOT_HELD: begin
               st_q[ev[b].fwd] <= F_SEND;
               need_rsp_q[ev[b].fwd] <= 1'b1;
-              rsp_type_q[ev[b].fwd] <= (type_q[ev[b].fwd] == MSG_INV) ? MSG_INVACK : MSG_NACKSD;
+              rsp_type_q[ev[b].fwd] <= res_inv[b] ? MSG_INVACK : MSG_NACKSD;
             end
             FWDR_WAIT:   st_q[ev[b].fwd] <= F_WAKE;
             FWDR_RECALL: st_q[ev[b].fwd] <= F_SNOOP;
             FWDR_DATA: begin
-              if (type_q[ev[b].fwd] == MSG_INV) begin
+              if (res_inv[b]) begin
                 st_q[ev[b].fwd] <= F_SEND;
                 need_rsp_q[ev[b].fwd] <= 1'b1;
                 rsp_type_q[ev[b].fwd] <= MSG_INVACK;

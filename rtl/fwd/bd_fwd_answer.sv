@@ -95,8 +95,13 @@ module bd_fwd_answer
 
   // RSP messages
   logic [NUM_FWD-1:0] rsp_vec;
+  logic [NUM_FWD-1:0] rsp_gnt;
   logic [FWD_W-1:0] rsp_pick;
   logic rsp_any;
+  logic [4:0] rsp_type;
+  line_addr_t rsp_addr;
+  req_tag_t rsp_tag;
+  logic [SEQ_W-1:0] rsp_seq;
   logic rsp_fire;
 
   always_comb begin
@@ -113,22 +118,32 @@ module bd_fwd_answer
       .rst_n(rst_n),
       .req(rsp_vec),
       .advance(rsp_fire),
-      // verilator lint_off PINCONNECTEMPTY
-      // the index is enough, the one-hot grant is not used
-      .gnt(),
-      // verilator lint_on PINCONNECTEMPTY
+      .gnt(rsp_gnt),
       .gnt_idx(rsp_pick),
       .gnt_valid(rsp_any)
   );
 
   always_comb begin
+    rsp_type = '0;
+    rsp_addr = '0;
+    rsp_tag  = '0;
+    rsp_seq  = '0;
+    for (int f = 0; f < NUM_FWD; f++) begin
+      rsp_type = rsp_type | (ent.rsp_type[f] & {5{rsp_gnt[f]}});
+      rsp_addr = rsp_addr | (ent.addr[f] & {LINE_ADDR_W{rsp_gnt[f]}});
+      rsp_tag  = rsp_tag | (ent.rtag[f] & {$bits(req_tag_t) {rsp_gnt[f]}});
+      rsp_seq  = rsp_seq | (ent.seq[f] & {SEQ_W{rsp_gnt[f]}});
+    end
+  end
+
+  always_comb begin
     rsp_out.hdr = '0;
-    rsp_out.hdr.msg_type = ent.rsp_type[rsp_pick];
+    rsp_out.hdr.msg_type = msg_type_e'(rsp_type);
     rsp_out.hdr.src = node_t'(cfg.cluster_id);
     rsp_out.hdr.dst = HOME_NODE;
-    rsp_out.hdr.addr = ent.addr[rsp_pick];
-    rsp_out.hdr.tag = ent.rtag[rsp_pick];
-    rsp_out.hdr.seq = ent.seq[rsp_pick];
+    rsp_out.hdr.addr = rsp_addr;
+    rsp_out.hdr.tag = rsp_tag;
+    rsp_out.hdr.seq = rsp_seq;
   end
 
   assign rsp_out.valid = rsp_any;

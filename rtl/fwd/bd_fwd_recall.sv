@@ -64,6 +64,7 @@ module bd_fwd_recall
   srsp_line_t srsp_cur;
   // verilator lint_on UNUSEDSIGNAL
   fwd_idx_t srsp_f;
+  logic [NUM_FWD-1:0] srsp_match;
   logic srsp_ok;
   logic srsp_data;
   logic err_srsp_q;
@@ -94,10 +95,15 @@ module bd_fwd_recall
   assign srsp_take = srsp_any && srsp_open;
   assign srsp_cur = srsp_msg[srsp_pick];
   assign srsp_f = srsp_cur.tag[FWD_W-1:0];
+  // each entry checks the response against its own snoop, the tag picks one
+  always_comb begin
+    for (int f = 0; f < NUM_FWD; f++)
+    srsp_match[f] = (srsp_f == FWD_W'(f)) && ent.snooping[f] && snp_pend_q[f][srsp_pick] &&
+        (srsp_cur.addr == ent.addr[f]);
+  end
+
   assign srsp_ok = srsp_cur.tag[SNP_TAG_FWD_BIT] && (srsp_cur.tag[SNP_TAG_FWD_BIT-1:FWD_W] == '0) &&
-      ent.snooping[srsp_f] && snp_pend_q[srsp_f][srsp_pick] &&
-      (srsp_cur.addr == ent.addr[srsp_f]) &&
-      (srsp_cur.op == SRSP_SNPACK || srsp_cur.op == SRSP_SNPACKDATA);
+      (srsp_match != '0) && (srsp_cur.op == SRSP_SNPACK || srsp_cur.op == SRSP_SNPACKDATA);
   assign srsp_data = srsp_take && srsp_ok && (srsp_cur.op == SRSP_SNPACKDATA);
 
   assign ent.write = srsp_data;
@@ -111,8 +117,11 @@ module bd_fwd_recall
 
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_snp
     logic [NUM_FWD-1:0] want;
+    logic [NUM_FWD-1:0] gnt;
     logic [FWD_W-1:0] pick;
     logic any;
+    logic op;
+    line_addr_t addr;
 
     always_comb begin
       for (int f = 0; f < NUM_FWD; f++) want[f] = ent.snooping[f] && snp_todo_q[f][c];
@@ -126,10 +135,7 @@ module bd_fwd_recall
         .rst_n(rst_n),
         .req(want),
         .advance(snp_fire[c]),
-        // verilator lint_off PINCONNECTEMPTY
-        // the index is enough, the one-hot grant is not used
-        .gnt(),
-        // verilator lint_on PINCONNECTEMPTY
+        .gnt(gnt),
         .gnt_idx(pick),
         .gnt_valid(any)
     );
@@ -139,9 +145,18 @@ module bd_fwd_recall
     assign snp_fire[c] = any && snp_ready[c];
 
     always_comb begin
+      op   = '0;
+      addr = '0;
+      for (int f = 0; f < NUM_FWD; f++) begin
+        op   = op | (snp_op_q[f] & gnt[f]);
+        addr = addr | (ent.addr[f] & {LINE_ADDR_W{gnt[f]}});
+      end
+    end
+
+    always_comb begin
       snp_msg[c].core = CORE_W'(c);
-      snp_msg[c].op   = snp_op_q[pick];
-      snp_msg[c].addr = ent.addr[pick];
+      snp_msg[c].op   = core_snp_op_e'(op);
+      snp_msg[c].addr = addr;
       snp_msg[c].tag  = {1'b1, (SNP_TAG_W - 1 - FWD_W)'(0), FWD_W'(pick)};
     end
   end

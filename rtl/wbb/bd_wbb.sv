@@ -1,6 +1,9 @@
 module bd_wbb
   import bd_pkg::*;
-(
+#(
+    parameter  int ENTRIES = NUM_WBB,
+    localparam int IDX_W   = $clog2(ENTRIES)
+) (
     input logic clk,
     input logic rst_n,
     bd_cfg_if.user cfg,
@@ -24,59 +27,59 @@ module bd_wbb
     W_WAIT
   } wbb_state_e;
 
-  wbb_state_e st_q[NUM_WBB];
-  logic [GEN_W-1:0] gen_q[NUM_WBB];
-  line_addr_t addr_q[NUM_WBB];
+  wbb_state_e st_q[ENTRIES];
+  logic [GEN_W-1:0] gen_q[ENTRIES];
+  line_addr_t addr_q[ENTRIES];
 
   // bank side, flattened
   logic alloc_req[NUM_BANKS];
   logic alloc_wr[NUM_BANKS];
-  wbb_idx_t alloc_wr_idx[NUM_BANKS];
+  logic [IDX_W-1:0] alloc_wr_idx[NUM_BANKS];
   line_addr_t alloc_wr_addr[NUM_BANKS];
   line_t alloc_wr_data[NUM_BANKS];
   logic alloc_wr_poison[NUM_BANKS];
   logic [NUM_BANKS-1:0] gnt;
-  wbb_idx_t gnt_idx[NUM_BANKS];
+  logic [IDX_W-1:0] gnt_idx[NUM_BANKS];
   line_addr_t lookup_addr[NUM_BANKS];
   logic [NUM_BANKS-1:0] lookup_hit;
-  wbb_idx_t lookup_idx[NUM_BANKS];
+  logic [IDX_W-1:0] lookup_idx[NUM_BANKS];
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     assign alloc_req[b] = alloc[b].req;
     assign alloc_wr[b] = alloc[b].wr_valid;
-    assign alloc_wr_idx[b] = alloc[b].wr_idx;
+    assign alloc_wr_idx[b] = alloc[b].wr_idx[IDX_W-1:0];
     assign alloc_wr_addr[b] = alloc[b].wr_addr;
     assign alloc_wr_data[b] = alloc[b].wr_data;
     assign alloc_wr_poison[b] = alloc[b].wr_poison;
     assign alloc[b].gnt = gnt[b];
-    assign alloc[b].idx = gnt_idx[b];
+    assign alloc[b].idx = WBB_W'(gnt_idx[b]);
     assign lookup_addr[b] = lookup[b].addr;
     assign lookup[b].wbb_hit = lookup_hit[b];
-    assign lookup[b].wbb_idx = lookup_idx[b];
+    assign lookup[b].wbb_idx = WBB_W'(lookup_idx[b]);
   end
 
   // a bank keeps one claim or staged write at a time, so one staging line a bank is enough
   logic [NUM_BANKS-1:0] claim_q;
   logic [NUM_BANKS-1:0] stage_q;
-  wbb_idx_t stage_idx_q[NUM_BANKS];
+  logic [IDX_W-1:0] stage_idx_q[NUM_BANKS];
   line_t stage_data_q[NUM_BANKS];
   logic [NUM_BANKS-1:0] stage_poison_q;
 
   // claims, distinct entries for the banks of one cycle
-  logic [NUM_WBB-1:0] free_vec;
+  logic [ENTRIES-1:0] free_vec;
 
   always_comb begin
-    for (int e = 0; e < NUM_WBB; e++) free_vec[e] = (st_q[e] == W_FREE);
+    for (int e = 0; e < ENTRIES; e++) free_vec[e] = (st_q[e] == W_FREE);
   end
 
   always_comb begin
-    logic [NUM_WBB-1:0] avail;
+    logic [ENTRIES-1:0] avail;
     avail = free_vec;
     for (int b = 0; b < NUM_BANKS; b++) begin
       gnt[b] = 1'b0;
       gnt_idx[b] = '0;
-      for (int e = NUM_WBB - 1; e >= 0; e--) begin
-        if (avail[e]) gnt_idx[b] = WBB_W'(e);
+      for (int e = ENTRIES - 1; e >= 0; e--) begin
+        if (avail[e]) gnt_idx[b] = IDX_W'(e);
       end
       if (alloc_req[b] && !claim_q[b] && !stage_q[b] && avail != '0) begin
         gnt[b] = 1'b1;
@@ -90,11 +93,11 @@ module bd_wbb
     for (int b = 0; b < NUM_BANKS; b++) begin
       lookup_hit[b] = 1'b0;
       lookup_idx[b] = '0;
-      for (int e = NUM_WBB - 1; e >= 0; e--) begin
+      for (int e = ENTRIES - 1; e >= 0; e--) begin
         if ((st_q[e] == W_STAGED || st_q[e] == W_PUTM || st_q[e] == W_SENDING ||
              st_q[e] == W_WAIT) && addr_q[e] == lookup_addr[b]) begin
           lookup_hit[b] = 1'b1;
-          lookup_idx[b] = WBB_W'(e);
+          lookup_idx[b] = IDX_W'(e);
         end
       end
       for (int w = 0; w < NUM_BANKS; w++) begin
@@ -108,31 +111,47 @@ module bd_wbb
 
   // one macro port: forward reads, then staged writes, then PutM reads
   logic fwd_pend_q;
-  wbb_idx_t fwd_idx_q;
+  logic [IDX_W-1:0] fwd_idx_q;
   line_addr_t fwd_addr_q;
   logic fwd_want;
-  wbb_idx_t fwd_idx;
+  logic [IDX_W-1:0] fwd_idx;
+  logic [ENTRIES-1:0] fwd_sel;
+  logic [ENTRIES-1:0] fwd_sel_q;
+  logic [ENTRIES-1:0] staged_vec;
+  logic [ENTRIES-1:0] live_vec;
+  logic [ENTRIES-1:0] held_vec;
   logic fwd_ready;
   logic fwd_live_q;
   logic do_fwd;
   logic do_write;
   bank_t write_bank;
-  logic [NUM_WBB-1:0] putm_vec;
-  logic [WBB_W-1:0] putm_pick;
+  logic [ENTRIES-1:0] putm_vec;
+  logic [IDX_W-1:0] putm_pick;
   logic putm_any;
   logic do_putm;
   logic out_valid_q;
-  wbb_idx_t out_idx_q;
+  logic [IDX_W-1:0] out_idx_q;
   logic out_load_q;
   logic fwd_rsp_q;
   logic ram_en;
   logic ram_we;
-  wbb_idx_t ram_addr;
+  logic [IDX_W-1:0] ram_addr;
   logic [BUF_W-1:0] ram_rdata;
 
   assign fwd_want = rd.req || fwd_pend_q;
-  assign fwd_idx = rd.req ? rd.idx : fwd_idx_q;
-  assign fwd_ready = (st_q[fwd_idx] != W_STAGED);
+  assign fwd_idx  = rd.req ? rd.idx[IDX_W-1:0] : fwd_idx_q;
+
+  // the entry's state is read through its one-hot select
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      fwd_sel[e] = (fwd_idx == IDX_W'(e));
+      staged_vec[e] = (st_q[e] == W_STAGED);
+      live_vec[e] = (st_q[e] == W_PUTM || st_q[e] == W_SENDING || st_q[e] == W_WAIT);
+      held_vec[e] = (addr_q[e] == fwd_addr_q);
+    end
+  end
+
+  assign fwd_ready = (fwd_sel & staged_vec) == '0;
   assign do_fwd = fwd_want && fwd_ready;
 
   always_comb begin
@@ -145,11 +164,11 @@ module bd_wbb
   assign do_write = !do_fwd && (stage_q != '0);
 
   always_comb begin
-    for (int e = 0; e < NUM_WBB; e++) putm_vec[e] = (st_q[e] == W_PUTM);
+    for (int e = 0; e < ENTRIES; e++) putm_vec[e] = (st_q[e] == W_PUTM);
   end
 
   bd_rr_arb #(
-      .N(NUM_WBB)
+      .N(ENTRIES)
   ) u_putm_arb (
       .clk(clk),
       .rst_n(rst_n),
@@ -169,11 +188,11 @@ module bd_wbb
   always_comb begin
     ram_en   = do_fwd || do_write || do_putm;
     ram_we   = do_write;
-    ram_addr = do_fwd ? fwd_idx : do_write ? stage_idx_q[write_bank] : WBB_W'(putm_pick);
+    ram_addr = do_fwd ? fwd_idx : do_write ? stage_idx_q[write_bank] : putm_pick;
   end
 
   bd_ram_sp #(
-      .DEPTH(NUM_WBB),
+      .DEPTH(ENTRIES),
       .WIDTH(BUF_W)
   ) u_buf (
       .clk(clk),
@@ -188,7 +207,7 @@ module bd_wbb
   // claimed again since the lookup, so it hits only if it was live at the read and holds the line.
   // A live entry is never written in the cycle of its read, so its address can be compared late.
   assign rd.rsp_valid = fwd_rsp_q;
-  assign rd.hit = fwd_rsp_q && fwd_live_q && (addr_q[fwd_idx_q] == fwd_addr_q);
+  assign rd.hit = fwd_rsp_q && fwd_live_q && ((fwd_sel_q & held_vec) != '0);
   assign rd.data = ram_rdata[LINE_W-1:0];
   assign rd.poison = ram_rdata[LINE_W];
 
@@ -224,39 +243,56 @@ module bd_wbb
       out_poison_q <= 1'b0;
       fwd_pend_q <= 1'b0;
       fwd_idx_q <= '0;
+      fwd_sel_q <= '0;
       fwd_addr_q <= '0;
       fwd_live_q <= 1'b0;
       fwd_rsp_q <= 1'b0;
     end else begin
       out_load_q <= do_putm;
-      if (do_putm) out_idx_q <= WBB_W'(putm_pick);
+      if (do_putm) out_idx_q <= putm_pick;
       if (out_load_q) begin
         out_valid_q  <= 1'b1;
         out_data_q   <= ram_rdata[LINE_W-1:0];
         out_poison_q <= ram_rdata[LINE_W];
       end else if (out_fire) out_valid_q <= 1'b0;
       fwd_pend_q <= fwd_want && !do_fwd;
-      if (rd.req) fwd_idx_q <= rd.idx;
+      if (rd.req) fwd_idx_q <= rd.idx[IDX_W-1:0];
       if (rd.req) fwd_addr_q <= rd.addr;
-      fwd_live_q <= do_fwd && st_q[fwd_idx] inside {W_PUTM, W_SENDING, W_WAIT};
+      fwd_sel_q  <= fwd_sel;
+      fwd_live_q <= do_fwd && ((fwd_sel & live_vec) != '0);
       fwd_rsp_q  <= do_fwd;
     end
   end
 
-  // WbAck check
-  wbb_idx_t ack_idx;
+  // WbAck check, each entry against its own fields
+  logic [IDX_W-1:0] ack_idx;
+  logic [ENTRIES-1:0] ack_sel;
+  logic [ENTRIES-1:0] ack_gen_ok;
+  logic [ENTRIES-1:0] ack_addr_bad;
+  logic [ENTRIES-1:0] ack_waiting;
+  line_addr_t ack_addr;
   syndrome_e ack_syn;
   logic ack_take;
 
-  assign ack_idx = rsp_in.hdr.tag.entry[WBB_W-1:0];
+  assign ack_idx = rsp_in.hdr.tag.entry[IDX_W-1:0];
 
   always_comb begin
-    if (rsp_in.hdr.tag.entry >= RAC_W'(NUM_WBB) || st_q[ack_idx] == W_FREE) ack_syn = SYN_NO_ENTRY;
-    else if (rsp_in.hdr.tag.gen != gen_q[ack_idx] || rsp_in.hdr.tag.attempt != '0)
-      ack_syn = SYN_STALE_TAG;
-    else if (st_q[ack_idx] != W_CLAIM && rsp_in.hdr.addr != addr_q[ack_idx])
-      ack_syn = SYN_ADDR_MISMATCH;
-    else if (st_q[ack_idx] != W_WAIT || rsp_in.hdr.msg_type != MSG_WBACK) ack_syn = SYN_UNEXPECTED;
+    ack_addr = '0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      ack_sel[e] = (rsp_in.hdr.tag.entry == RAC_W'(e));
+      ack_gen_ok[e] = (rsp_in.hdr.tag.gen == gen_q[e]);
+      ack_addr_bad[e] = (st_q[e] != W_CLAIM) && (rsp_in.hdr.addr != addr_q[e]);
+      ack_waiting[e] = (st_q[e] == W_WAIT);
+      ack_addr = ack_addr | (addr_q[e] & {LINE_ADDR_W{ack_sel[e]}});
+    end
+  end
+
+  always_comb begin
+    if ((ack_sel & ~free_vec) == '0) ack_syn = SYN_NO_ENTRY;
+    else if ((ack_sel & ack_gen_ok) == '0 || rsp_in.hdr.tag.attempt != '0) ack_syn = SYN_STALE_TAG;
+    else if ((ack_sel & ack_addr_bad) != '0) ack_syn = SYN_ADDR_MISMATCH;
+    else if ((ack_sel & ack_waiting) == '0 || rsp_in.hdr.msg_type != MSG_WBACK)
+      ack_syn = SYN_UNEXPECTED;
     else ack_syn = SYN_NONE;
   end
 
@@ -266,7 +302,7 @@ module bd_wbb
   // entry state
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int e = 0; e < NUM_WBB; e++) begin
+      for (int e = 0; e < ENTRIES; e++) begin
         st_q[e]   <= W_FREE;
         gen_q[e]  <= '0;
         addr_q[e] <= '0;
@@ -315,7 +351,7 @@ module bd_wbb
       wake.wbb_retire_addr <= '0;
     end else begin
       wake.wbb_retire <= ack_take;
-      if (ack_take) wake.wbb_retire_addr <= addr_q[ack_idx];
+      if (ack_take) wake.wbb_retire_addr <= ack_addr;
     end
   end
 

@@ -73,10 +73,6 @@ Design weaknesses
        attempt numbers within half their range.
      - A replayed request more than eight attempts old can be taken as new.
        ``top_review_b`` replays only the last eight attempts.
-
-   * - The forward handler picks write-back buffer reads by lowest entry.
-     - A forward with a high entry number could wait behind a steady stream
-       of lower ones. No test has shown it.
    * - The elaboration check warns that four array reads can pass the end of
        their arrays (``bd_bank``, ``bd_bank_arb``, the RAM wrappers' row
        select).

@@ -364,10 +364,11 @@ module bd_fwd
   assign store_re = off_load || answer_link.load;
   assign store_raddr = off_load ? FWD_W'(offer_pick) : answer_link.load_idx;
 
-  // write-back buffer reads, one at a time
+  // write-back buffer reads, one at a time, round-robin so a high entry is not starved
   logic [NUM_FWD-1:0] wbb_vec;
   logic [NUM_FWD-1:0] wbb_sel;
-  fwd_idx_t wbb_pick;
+  logic [FWD_W-1:0] wbb_pick;
+  logic wbb_any;
   wbb_idx_t wbb_idx;
   line_addr_t wbb_addr;
   logic wbb_busy_q;
@@ -375,16 +376,23 @@ module bd_fwd
   logic wbb_issue;
 
   always_comb begin
-    wbb_pick = '0;
-    for (int f = NUM_FWD - 1; f >= 0; f--) begin
-      wbb_vec[f] = (st_q[f] == F_WBB);
-      if (wbb_vec[f]) wbb_pick = FWD_W'(f);
-    end
+    for (int f = 0; f < NUM_FWD; f++) wbb_vec[f] = (st_q[f] == F_WBB);
   end
 
-  assign wbb_issue = (wbb_vec != '0) && !wbb_busy_q && !wst_q;
+  bd_rr_arb #(
+      .N(NUM_FWD)
+  ) u_wbb_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(wbb_vec),
+      .advance(wbb_issue),
+      .gnt(wbb_sel),
+      .gnt_idx(wbb_pick),
+      .gnt_valid(wbb_any)
+  );
+
+  assign wbb_issue  = wbb_any && !wbb_busy_q && !wst_q;
   assign wbb_rd.req = wbb_issue;
-  assign wbb_sel = wbb_vec & (~wbb_vec + 1'b1);
 
   always_comb begin
     wbb_idx  = '0;
@@ -487,7 +495,7 @@ module bd_fwd
       end
       if (wbb_issue) begin
         wbb_busy_q <= 1'b1;
-        wbb_f_q <= wbb_pick;
+        wbb_f_q <= FWD_W'(wbb_pick);
       end
       if (wbb_rd.rsp_valid && wbb_busy_q) begin
         wbb_busy_q <= 1'b0;

@@ -83,10 +83,21 @@ Properties
      - unbounded
      - pass
      - 20 s
+   * - ``bd_wbb``, 4 entries (``ENTRIES``), 4 banks
+     - An entry is freed only by its own WbAck: the entry and generation of
+       the tag, the line address, attempt 0, after its PutM left. A forward
+       read that answers ``hit`` names an entry that held the forward's line
+       in the cycle of the array read, and returns that entry's data and
+       poison bit.
+     - smtbmc yices
+     - unbounded, k-induction with k = 4
+     - pass
+     - 8 s
 
 Times are the wall-clock times that ``make formal`` printed on the project
-machine. The cover tasks take 1 s each, except 7 s for ``bd_fwd_window``. The
-whole target takes about 1.5 minutes.
+machine. The cover tasks take 1 s each, except 7 s for ``bd_fwd_window`` and
+22 s for ``bd_wbb``. The whole target takes about 3 minutes on a shared
+machine.
 
 Environment assumptions
 -----------------------
@@ -95,6 +106,26 @@ Environment assumptions
 number is accepted only when the check returns ``SYN_NONE``, and an answer
 names a number inside the window that was accepted and not yet answered.
 The watched number is a free input held constant after reset.
+
+``bd_wbb`` is proved under the contract of the banks and the forward
+handler: a bank writes only the entry it was granted, once per grant, and the
+forward handler keeps at most one read outstanding and names an existing
+entry. WbAck headers, grants, PutM backpressure and reset are free. The
+wrapper keeps a reference of each entry (generation counted from the grants,
+line and data from the bank's write, PutM sent, freed by a matching WbAck)
+and asserts invariants that tie it to the unit's registers and array, so
+that the induction step holds. Line addresses are drawn from four values and
+the data carry free values in the first and last bit and the poison bit,
+with the other bits zero. The unit compares addresses only for equality and
+moves data without inspecting them, which is why four addresses and two data
+bits are taken to stand for all of them. The wrapper maps memories to
+registers (``memory_map``). Without it, each cover step past the sixth took
+more than a minute.
+
+The ``bd_wbb`` cover task reaches an entry freed by its own WbAck after its
+second grant (step 16), a hit on an entry in its second generation and a
+miss on an entry that was reused (step 13), and a WbAck with a stale
+generation refused while the entry waits (step 8).
 
 ``bd_err_log`` counts reports by ``syndrome_class`` of ``bd_pkg``, and the
 wrapper computes the expected class counts, the logged record (lowest
@@ -125,6 +156,11 @@ and disable themselves while ``rst_n`` is not 1.
    * - ``formal_sva_regs``
      - ``bd_err_log_sva``
      - the ``regs`` unit testbench, which needs ``dv/tests/regs/regs_dpi.c``
+   * - ``wbb``
+     - ``a_free_own_ack`` and ``a_hit_own_line`` in ``bd_wbb_chk``, with
+       the full line compared
+     - the ``wbb`` unit testbench, and every top-level test through
+       ``dv/bind/checkers.f``
 
 Not covered
 -----------

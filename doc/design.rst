@@ -371,6 +371,12 @@ the answer carries ``hit`` only if the entry still held that line when the
 array was read. At retirement it signals ``wbb_retire`` so waiting requests
 replay, and the entry is free for the next claim in the following cycle.
 
+The forward read check and the WbAck check compare every entry against the
+message at once and select the entry's result with a one-hot match of the
+index, so no encoded index drives a 16-way multiplexer in those paths. The
+entry count is the parameter ``ENTRIES`` (``NUM_WBB`` in the design, 4 in the
+proofs of ``formal.rst``).
+
 Forward handler
 ---------------
 
@@ -381,9 +387,38 @@ snoops with a tag whose top bit is set, collects the responses, offers
 (dirty) or ShAck (clean) to the home for FwdGetS, Data to the requester and
 FwdAck for FwdGetX, InvAck for Inv, NackSD for a FwdGetS or FwdGetX to a line
 the cluster no longer holds. An entry told ``FWDR_WBB`` reads the write-back
-buffer, one read at a time. If the read answers without ``hit``, the entry
-offers ``PASS_FWD`` again, and the bank finds the line gone (``FWDR_NOT_HELD``,
-answered with NackSD because the home has the PutM) or in another buffer entry.
+buffer, one read at a time. Waiting entries are served round-robin, so an
+entry is read after at most 15 reads for other entries (``fwd_wbb_fair``). If
+the read answers without ``hit``, the entry offers ``PASS_FWD`` again, and the
+bank finds the line gone (``FWDR_NOT_HELD``, answered with NackSD because the
+home has the PutM) or in another buffer entry.
+
+The unit is split into four modules. ``bd_fwd`` holds the entry states, the
+line store and the staging registers in front of its write port, the pass
+offers and the buffer reads, and it is joined to the others by one interface
+each.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Interface
+     - Contents
+   * - ``bd_fwd_intake``
+     - ``bd_fwd_intake_if``
+     - FWD port, lowest free entry, ``bd_fwd_window``, report of a rejected
+       forward
+   * - ``bd_fwd_recall``
+     - ``bd_fwd_recall_if``
+     - recall state of each entry, snoop ports, snoop responses and their
+       report, recall lock for the P1 lookups
+   * - ``bd_fwd_answer``
+     - ``bd_fwd_answer_if``
+     - DAT register loaded from the line store, RSP pick, message headers
+
+Bank results, snoop responses and the picks of the snoop ports, the RSP
+port, the buffer read and the illegal-forward report select entry fields
+with a one-hot match (AND-OR) instead of an encoded index.
 
 Core ingress and egress
 -----------------------

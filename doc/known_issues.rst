@@ -71,9 +71,6 @@ Design weaknesses
        ones.
      - A burst of more than four bad responses in consecutive cycles can go
        uncounted. ``top_faults`` logs 100% of its faults at 2%.
-   * - The forward handler picks write-back buffer reads by lowest entry.
-     - A forward with a high entry number could wait behind a steady stream
-       of lower ones. No test has shown it.
    * - The elaboration check warns that four array reads can pass the end of
        their arrays (``bd_bank``, ``bd_bank_arb``, the RAM wrappers' row
        select).

@@ -142,6 +142,7 @@ module bd_l1_model
   function automatic int free_id();
     int free[$];
     if (reuse_id >= 0 && !requests[reuse_id].active) return reuse_id;
+    if (l1_id_pick[core] >= 0) return requests[l1_id_pick[core]].active ? -1 : l1_id_pick[core];
     for (int i = 0; i < NUM_IDS; i++) if (!requests[i].active) free.push_back(i);
     if (free.size() == 0) return -1;
     return free[rnd(free.size())];
@@ -559,7 +560,7 @@ module bd_l1_model
       srsp_valid_q <= srsp_shown;
 
       // ready with bounded stalls
-      rsp_ready_q  <= !chance(rsp_stall_pct);
+      rsp_ready_q  <= !chance(rsp_stall_pct) && !rsp_hold[core];
       if (snp_stall < 8 && chance(snp_stall_pct)) begin
         snp_stall++;
         snp_ready_q <= 1'b0;

@@ -367,6 +367,10 @@ package bd_tb_pkg;
   int cluster_acks = 0;
   bit l1_early = 0;
   bit l1_eager = 0;
+
+  // directed tests: a core that takes no responses, a core that issues on one ID only
+  bit rsp_hold[NUM_CORES];
+  int l1_id_pick[NUM_CORES] = '{default: -1};
   logic [BEATS-1:0] l1_last_poison[NUM_CORES];
   int l1_wb[NUM_CORES];
 

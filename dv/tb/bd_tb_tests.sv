@@ -2028,7 +2028,9 @@ module bd_tb_tests
     SEEN_CORE_WBACK,
     SEEN_CORE_DATA,
     SEEN_FORWARD,
-    SEEN_WBACK
+    SEEN_WBACK,
+    SEEN_CORE_REQ,
+    SEEN_GRANTACK
   } seen_kind_e;
 
   typedef struct {
@@ -2091,12 +2093,16 @@ module bd_tb_tests
                     tb.core_srsp_addr[c], int'(tb.core_srsp_tag[c]),
                     {tb.core_srsp_data[c], srsp_beat0[c]});
             end
+            SRSP_GRANTACK:
+            see(SEEN_GRANTACK, c, tb.core_srsp_addr[c], int'(tb.core_srsp_id[c]), '0);
             default: ;
           endcase
         end
+        if (tb.core_req_valid[c] && tb.core_req_ready[c])
+          see(SEEN_CORE_REQ, c, tb.core_req_addr[c], int'(tb.core_req_id[c]), '0);
         if (tb.core_rsp_valid[c] && tb.core_rsp_ready[c] && !tb.core_rsp_beat[c])
           see(tb.core_rsp_op[c] == RSP_WBACK ? SEEN_CORE_WBACK : SEEN_CORE_DATA, c,
-              tb.core_rsp_addr[c], 0, '0);
+              tb.core_rsp_addr[c], int'(tb.core_rsp_poison[c]), '0);
       end
       if (tb.fab_fwd_in_valid && tb.fab_fwd_in_ready) see_fabric(SEEN_FORWARD, tb.fab_fwd_in_msg);
       if (tb.fab_rsp_in_valid && tb.fab_rsp_in_ready) begin
@@ -2947,6 +2953,666 @@ module bd_tb_tests
     reset_stale_request(1);
   endtask
 
+  // remote fills met by a reused ID, a full response buffer, a full write-back buffer,
+  // stale or bad answers and poison
+  localparam int PINNED_ID = 5;
+
+  function automatic int seen_cycle(seen_kind_e kind, int core, line_addr_t addr,
+                                    longint unsigned from = 0);
+    int index;
+    index = seen_index(kind, core, addr, from);
+    return index < 0 ? -1 : int'(port_seen[index].cycle);
+  endfunction
+
+  function automatic int first_seen_after(seen_kind_e kind, longint unsigned from);
+    foreach (port_seen[i]) if (port_seen[i].kind == kind && port_seen[i].cycle >= from) return i;
+    return -1;
+  endfunction
+
+  function automatic int sent_cycle(msg_type_e msg_type, line_addr_t addr, int from = 0);
+    int index;
+    index = sent_index(msg_type, addr, from);
+    return index < 0 ? -1 : int'(dut_sent_cycle[index]);
+  endfunction
+
+  function automatic int received_cycle(msg_type_e msg_type, line_addr_t addr);
+    int index;
+    index = last_received(msg_type, addr);
+    return index < 0 ? -1 : int'(dut_received_cycle[index]);
+  endfunction
+
+  function automatic int last_sent(msg_type_e msg_type, line_addr_t addr);
+    for (int i = dut_sent.size() - 1; i >= 0; i--)
+    if (dut_sent[i].hdr.msg_type == msg_type && dut_sent[i].hdr.addr == addr) return i;
+    return -1;
+  endfunction
+
+  task automatic wait_received(msg_type_e msg_type, line_addr_t addr, int limit);
+    for (int waited = 0; waited < limit && last_received(msg_type, addr) < 0; waited++)
+      @(posedge clk);
+    if (last_received(msg_type, addr) < 0)
+      fail(test_name, $sformatf(
+           "no %s for %s reached the cluster within %0d cycles", msg_type.name(), hex_addr(addr),
+           limit));
+  endtask
+
+  task automatic wait_held(msg_type_e msg_type, int src, line_addr_t addr, int limit,
+                           output tb_msg_t msg);
+    bit found;
+    found = 0;
+    for (int waited = 0; waited < limit && !found; waited++) begin
+      found = held_message(msg_type, src, DUT_NODE, addr, msg);
+      if (!found) @(posedge clk);
+    end
+    if (!found)
+      fail(test_name, $sformatf("no %s for %s held within %0d cycles", msg_type.name(), hex_addr(addr
+           ), limit));
+  endtask
+
+  // a copy straight onto the cluster's port, with the CRC it carries
+  function automatic void inject_as_is(tb_msg_t msg, int fault);
+    msg.fault = fault;
+    msg.due   = cycle;
+    bag[DUT_NODE][msg.vnet].push_back(msg);
+  endfunction
+
+  // The CRC is left as sent, so the copy fails the port check.
+  function automatic tb_msg_t bad_crc_copy(tb_msg_t msg);
+    msg.data[17]  ^= 1'b1;
+    msg.data[300] ^= 1'b1;
+    return msg;
+  endfunction
+
+  function automatic int poison_held(int src, line_addr_t addr);
+    int count;
+    count = 0;
+    for (int i = 0; i < bag[DUT_NODE][VNET_DAT].size(); i++)
+    if (bag[DUT_NODE][VNET_DAT][i].hdr.msg_type == MSG_DATA &&
+          int'(bag[DUT_NODE][VNET_DAT][i].hdr.src) == src &&
+          bag[DUT_NODE][VNET_DAT][i].hdr.addr == addr && bag[DUT_NODE][VNET_DAT][i].due > cycle) begin
+      bag[DUT_NODE][VNET_DAT][i].poison = 1'b1;
+      bag[DUT_NODE][VNET_DAT][i].crc = msg_crc(bag[DUT_NODE][VNET_DAT][i]);
+      count++;
+    end
+    return count;
+  endfunction
+
+  // lines the L2 holds dirty with no L1 copy
+  task automatic make_resident(line_addr_t lines[$], int core);
+    foreach (lines[i]) begin
+      core_do(core, CMD_STORE, lines[i]);
+      core_do(core, CMD_EVICT, lines[i]);
+    end
+    wait_quiet();
+  endtask
+
+  // The core stops taking responses and its hits fill its response buffer.
+  task automatic fill_rsp_buffer(int core, line_addr_t hits[$]);
+    int taken;
+    rsp_hold[core] = 1;
+    foreach (hits[i]) core_do(core, CMD_LOAD, hits[i]);
+    taken = 0;
+    for (int waited = 0; waited < 300 && taken < hits.size(); waited++) begin
+      @(posedge clk);
+      taken = 0;
+      foreach (hits[i]) if (seen_index(SEEN_CORE_REQ, core, hits[i]) >= 0) taken++;
+    end
+    expect_that(taken == hits.size(), $sformatf(
+                "l1_%0d: %0d of %0d hits taken", core, taken, hits.size()));
+    cycles(30);
+  endtask
+
+  // The reader merges on the owner's miss and then fills its response buffer. The owner's
+  // ID reads the second line once the Data for the first has arrived.
+  task automatic merge_then_reuse(int owner, int reader, line_addr_t first, line_addr_t second,
+                                  line_addr_t hits[$], output longint unsigned data_at);
+    hold_message(MSG_DATA, HOME_NODE, first, 0, HOLD_FOREVER, 1);
+    core_do(owner, CMD_LOAD, first);
+    wait_for_sent(MSG_GETS, first, 1, 300);
+    core_do(reader, CMD_LOAD, first);
+    cycles(20);
+    fill_rsp_buffer(reader, hits);
+    core_do(owner, CMD_LOAD, second);
+    expect_that(release_from(MSG_DATA, HOME_NODE, DUT_NODE, first, 0) == 1,
+                "the home's Data was not held");
+    wait_received(MSG_DATA, first, 400);
+    data_at = cycle;
+    for (int waited = 0; waited < 300 && seen_index(SEEN_CORE_REQ, owner, second) < 0; waited++)
+      @(posedge clk);
+  endtask
+
+  function automatic void hammer(int core, line_addr_t first, line_addr_t second, int count);
+    for (int i = 0; i < count; i++) begin
+      core_do(core, CMD_LOAD, first);
+      core_do(core, CMD_LOAD, second);
+      core_do(core, CMD_EVICT, first);
+      core_do(core, CMD_EVICT, second);
+    end
+  endfunction
+
+  function automatic bit same_entry(line_addr_t first, line_addr_t second);
+    int a;
+    int b;
+    a = last_sent(MSG_GETS, first);
+    b = last_sent(MSG_GETS, second);
+    return a >= 0 && b >= 0 && dut_sent[a].hdr.tag.entry == dut_sent[b].hdr.tag.entry;
+  endfunction
+
+  // A FwdGetX for a line the cluster dropped clean reaches the cluster around the cycle the
+  // owner's ID misses on that line, while the fill of the ID's previous miss is held in its
+  // bank by passes to the same set.
+  task automatic test_remote_reuse_forward();
+    line_addr_t dropped[$];
+    line_addr_t spin[$];
+    quiet_channels();
+    fabric_jitter = 0;
+    power_on();
+    port_watch = 1;
+
+    // clean lines pushed out of the L2 by fillers that stay in the L1s
+    for (int half = 0; half < 2; half++) begin
+      for (int i = 0; i < 8; i++) begin
+        line_addr_t addr;
+        addr = line_at(2, 91 + half, 'h300 + 8 * half + i);
+        dropped.push_back(addr);
+        core_run(0, CMD_LOAD, addr);
+        core_run(0, CMD_EVICT, addr);
+      end
+      for (int i = 0; i < NUM_WAYS; i++)
+        core_do(1 + i % (NUM_CORES - 1), CMD_LOAD, line_at(2, 91 + half, 'h340 + 16 * half + i));
+      wait_quiet();
+    end
+    expect_that(count_sent(MSG_PUTM, '0, 1) == 0, "a clean line was written back");
+
+    for (int i = 0; i < 10; i++) spin.push_back(line_at(1, 90, 'h3C0 + i));
+    make_resident(spin, 7);
+
+    l1_id_pick[0] = PINNED_ID;
+    foreach (dropped[k]) begin
+      line_addr_t first;
+      tb_msg_t held;
+      longint unsigned data_at;
+      longint unsigned begin_at;
+      int forward_at;
+      int mark;
+      first = line_at(1, 90, 'h380 + k);
+      hold_message(MSG_FWDGETX, HOME_NODE, dropped[k], 0, HOLD_FOREVER, 1);
+      remote_do(0, CMD_STORE, dropped[k]);
+      wait_held(MSG_FWDGETX, HOME_NODE, dropped[k], 300, held);
+
+      // the ID's next request goes out right after its GrantAck
+      begin_at = cycle;
+      mark = dut_sent.size();
+      core_do(0, CMD_LOAD, first);
+      core_do(0, CMD_LOAD, dropped[k]);
+      for (int c = 2; c < 7; c++) hammer(c, spin[2*(c-2)], spin[2*(c-2)+1], 12);
+      wait_received(MSG_DATA, first, 400);
+      data_at = cycle;
+      cycles(k);
+      expect_that(release_from(MSG_FWDGETX, HOME_NODE, DUT_NODE, dropped[k], 0) == 1,
+                  "the FwdGetX was not held");
+      wait_core(0);
+      wait_quiet();
+
+      forward_at = received_cycle(MSG_FWDGETX, dropped[k]);
+      $display(
+          "offset %0d: Data for %s taken at %0d, beat 0 at %0d, GrantAck at %0d, next request taken at %0d, its GetS at %0d, FwdGetX taken at %0d, NackSD at %0d",
+          k, hex_addr(first), data_at, seen_cycle(SEEN_CORE_DATA, 0, first), seen_cycle(
+          SEEN_GRANTACK, 0, first), seen_cycle(SEEN_CORE_REQ, 0, dropped[k], begin_at),
+          sent_cycle(MSG_GETS, dropped[k], mark), forward_at, sent_cycle(MSG_NACKSD, dropped[k]));
+      expect_that(same_entry(first, dropped[k]), "the two misses did not use one RAC entry");
+      expect_that(received_for(MSG_FWDGETX, dropped[k]) == 1 &&
+                      count_sent(MSG_NACKSD, dropped[k], 0) == 1, $sformatf(
+                  "%s: %0d FwdGetX, %0d NackSD", hex_addr(dropped[k]), received_for(
+                  MSG_FWDGETX, dropped[k]), count_sent(MSG_NACKSD, dropped[k], 0)));
+      expect_that(get_state(0, dropped[k]) != CL_I, "the reused ID's read did not complete");
+      core_run(0, CMD_EVICT, first);
+      if (errors > 0) break;
+    end
+    l1_id_pick[0] = -1;
+    foreach (dropped[k]) remote_do(1, CMD_LOAD, dropped[k]);
+    wait_quiet();
+  endtask
+
+  // A reader merged on a fill cannot be served because its core's response buffer is full.
+  // The owner's ID misses again and a third core reads the new line.
+  task automatic test_remote_merge_full_buffer();
+    line_addr_t hits[$];
+    quiet_channels();
+    fabric_jitter = 0;
+    power_on();
+    port_watch = 1;
+    for (int round = 0; round < 4; round++) begin
+      line_addr_t first;
+      line_addr_t second;
+      longint unsigned data_at;
+      longint unsigned released_at;
+      hits.delete();
+      for (int i = 0; i < RSP_LINES; i++) hits.push_back(line_at(i % 2 ? 2 : 0, 210 + i, 'h500 + 8 * round + i));
+      make_resident(hits, 6);
+      first  = line_at(1, 100 + round, 'h540 + round);
+      second = line_at(3, 104 + round, 'h560 + round);
+      l1_id_pick[0] = PINNED_ID;
+
+      merge_then_reuse(0, 1, first, second, hits, data_at);
+
+      // core 2 reads the ID's new line
+      cycles(2 * round);
+      core_do(2, CMD_LOAD, second);
+      cycles(150);
+      released_at = cycle;
+      rsp_hold[1] = 0;
+      wait_cores();
+      wait_quiet();
+      l1_id_pick[0] = -1;
+
+      $display(
+          "round %0d: Data for %s taken at %0d, owner's beat 0 at %0d, GrantAck at %0d, next request taken at %0d, its GetS at %0d, core 2's request at %0d, reader's buffer freed at %0d, reader's beat 0 at %0d, core 2's beat 0 at %0d",
+          round, hex_addr(first), data_at, seen_cycle(SEEN_CORE_DATA, 0, first), seen_cycle(
+          SEEN_GRANTACK, 0, first), seen_cycle(SEEN_CORE_REQ, 0, second), sent_cycle(
+          MSG_GETS, second), seen_cycle(SEEN_CORE_REQ, 2, second), released_at, seen_cycle(
+          SEEN_CORE_DATA, 1, first), seen_cycle(SEEN_CORE_DATA, 2, second));
+      expect_that(count_sent(MSG_GETS, first, 0) == 1, "core 1's read did not merge");
+      expect_that(same_entry(first, second), "the two misses did not use one RAC entry");
+      expect_that(get_state(1, first) == CL_S && get_state(0, second) != CL_I &&
+                      get_state(2, second) != CL_I, "a read did not complete");
+      core_run(1, CMD_EVICT, first);
+      core_run(0, CMD_EVICT, first);
+      if (errors > 0) break;
+    end
+  endtask
+
+  // a miss whose dirty victim waits for a write-back buffer entry when its Data arrives
+  task automatic test_remote_victim_wbb_full();
+    line_addr_t dirty[$];
+    line_addr_t owned[$];
+    line_addr_t fresh;
+    int loads;
+    int victim;
+    int index;
+    int freed;
+    longint unsigned data_at;
+    longint unsigned released_at;
+    longint unsigned freed_at;
+    power_on();
+    port_watch = 1;
+    for (int i = 0; i < NUM_WAYS; i++) dirty.push_back(line_at(2, 72, 'h700 + i));
+    make_resident(dirty, 5);
+
+    // core 3 holds a whole set of another bank in M
+    for (int i = 0; i < NUM_WAYS; i++) begin
+      owned.push_back(line_at(1, 73, 'h740 + i));
+      core_do(3, CMD_STORE, owned[i]);
+    end
+    wait_quiet();
+
+    // sixteen dirty victims fill the write-back buffer, which stays full
+    hold_message(MSG_PUTM, DUT_NODE, '0, 1, HOLD_FOREVER, -1);
+    hold_message(MSG_WBACK, HOME_NODE, '0, 1, HOLD_FOREVER, -1);
+    loads = 0;
+    while (count_sent(MSG_PUTM, '0, 1) < NUM_WBB && loads < 3 * NUM_WAYS) begin
+      core_run(loads % NUM_CORES, CMD_LOAD, line_at(2, 72, 'h780 + loads));
+      loads++;
+    end
+    cycles(50);
+    expect_that(count_sent(MSG_PUTM, '0, 1) == NUM_WBB, $sformatf(
+                "%0d PutM, expected %0d", count_sent(MSG_PUTM, '0, 1), NUM_WBB));
+
+    // the miss's victim is one of core 3's lines
+    fresh = line_at(1, 73, 'h760);
+    core_do(3, CMD_LOAD, fresh);
+    wait_received(MSG_DATA, fresh, 500);
+    data_at = cycle;
+    cycles(300);
+    victim = -1;
+    foreach (owned[i]) if (seen_index(SEEN_SNOOP_INV, 3, owned[i]) >= 0) victim = i;
+    expect_that(victim >= 0, "no back-invalidation of core 3's lines");
+    expect_that(get_state(3, fresh) == CL_I && seen_index(SEEN_CORE_DATA, 3, fresh) < 0,
+                "the line was given to the core while its dirty victim had no buffer entry");
+    expect_that(count_sent(MSG_PUTM, '0, 1) == NUM_WBB, "a PutM left a full buffer");
+
+    // the buffer drains
+    released_at = cycle;
+    stop_holding(MSG_PUTM, DUT_NODE);
+    stop_holding(MSG_WBACK, HOME_NODE);
+    freed = release_held(MSG_PUTM, HOME_NODE, '0, 1) + release_held(MSG_WBACK, DUT_NODE, '0, 1);
+    wait_core(3);
+    wait_quiet();
+    index = first_seen_after(SEEN_WBACK, released_at);
+    freed_at = index >= 0 ? port_seen[index].cycle : cycle;
+    $display(
+        "Data for %s taken at %0d, buffer full since %0d PutM, released %0d held messages at %0d, first WbAck at %0d, victim %s PutM at %0d, beat 0 at %0d",
+        hex_addr(fresh), data_at, NUM_WBB, freed, released_at, freed_at, victim >= 0 ? hex_addr(
+        owned[victim]) : "none", victim >= 0 ? sent_cycle(MSG_PUTM, owned[victim]) : -1,
+        seen_cycle(SEEN_CORE_DATA, 3, fresh));
+    expect_that(get_state(3, fresh) != CL_I, "the miss did not complete");
+    expect_that(seen_cycle(SEEN_CORE_DATA, 3, fresh) > int'(freed_at),
+                "the line reached the core before a buffer entry was free");
+    if (victim >= 0) begin
+      index = sent_index(MSG_PUTM, owned[victim], 0);
+      expect_that(index >= 0 && dut_sent_cycle[index] > released_at, $sformatf(
+                  "no PutM for the victim %s after the buffer drained", hex_addr(owned[victim])));
+    end
+    foreach (owned[i]) remote_do(i % NUM_REMOTE, CMD_LOAD, owned[i]);
+    foreach (dirty[i]) remote_do(i % NUM_REMOTE, CMD_LOAD, dirty[i]);
+    wait_quiet();
+    foreach (owned[i]) core_do(i % NUM_CORES, CMD_LOAD, owned[i]);
+    wait_quiet();
+  endtask
+
+  // old and bad Data answers for an entry whose next request is out
+  task automatic test_remote_stale_data();
+    line_addr_t addr;
+    line_addr_t next;
+    line_addr_t hits[$];
+    tb_msg_t old;
+    tb_msg_t held;
+    int counts[NUM_ERR_CLASSES];
+    int bad_crc;
+    int stale;
+    longint unsigned data_at;
+    longint unsigned released_at;
+    quiet_channels();
+    fabric_jitter = 0;
+    power_on();
+    port_watch = 1;
+    reg_write(REG_CNT_CLEAR, 32'h1FF);
+    bad_crc = 0;
+    stale = 0;
+    l1_id_pick[4] = PINNED_ID;
+
+    // the entry reads a line, loses it to cluster 1 and reads it again
+    addr = line_at(0, 110, 'h900);
+    core_run(4, CMD_LOAD, addr);
+    old = dut_received[last_received(MSG_DATA, addr)];
+    remote_run(0, CMD_STORE, addr);
+    remote_run(0, CMD_EVICT, addr);
+    wait_quiet();
+    hold_message(MSG_DATA, HOME_NODE, addr, 0, 300, 1);
+    core_do(4, CMD_LOAD, addr);
+    wait_for_sent(MSG_GETS, addr, 2, 300);
+    wait_held(MSG_DATA, HOME_NODE, addr, 100, held);
+    expect_that(held.hdr.tag.entry == old.hdr.tag.entry && held.hdr.tag.gen != old.hdr.tag.gen,
+                $sformatf("old %s, new %s", msg_text(old), msg_text(held)));
+
+    // a copy of the previous Data, then a copy of the new one with a bad CRC
+    inject_as_is(old, 2);
+    stale++;
+    cycles(40);
+    expect_that(get_state(4, addr) == CL_I, "the previous request's Data answered the new one");
+    inject_as_is(bad_crc_copy(held), 1);
+    bad_crc++;
+    cycles(40);
+    expect_that(get_state(4, addr) == CL_I, "a Data with a bad CRC answered the request");
+    $display("%s: Data of generation %0d and a bad CRC copy of generation %0d sent while generation %0d waits",
+             hex_addr(addr), old.hdr.tag.gen, held.hdr.tag.gen, held.hdr.tag.gen);
+    void'(release_from(MSG_DATA, HOME_NODE, DUT_NODE, addr, 0));
+    wait_core(4);
+    wait_quiet();
+
+    // the same while a reader of the previous fill waits with a full response buffer
+    for (int i = 0; i < RSP_LINES; i++) hits.push_back(line_at(i % 2 ? 2 : 3, 220 + i, 'h940 + i));
+    make_resident(hits, 6);
+    addr = line_at(1, 111, 'h980);
+    next = line_at(2, 112, 'h9C0);
+    merge_then_reuse(4, 5, addr, next, hits, data_at);
+    cycles(10);
+    held = dut_received[last_received(MSG_DATA, addr)];
+    inject_as_is(bad_crc_copy(held), 1);
+    bad_crc++;
+    cycles(20);
+    inject_as_is(old, 3);
+    stale++;
+    cycles(40);
+    released_at = cycle;
+    rsp_hold[5] = 0;
+    wait_cores();
+    wait_quiet();
+    $display("%s: bad CRC copy and an old Data of the entry sent while core 5 waits to be served, next request taken at %0d, its GetS at %0d, core 5 served at %0d after taking responses again at %0d",
+             hex_addr(addr), seen_cycle(SEEN_CORE_REQ, 4, next), sent_cycle(MSG_GETS, next),
+             seen_cycle(SEEN_CORE_DATA, 5, addr), released_at);
+    l1_id_pick[4] = -1;
+    expect_that(get_state(5, addr) == CL_S && get_state(4, next) != CL_I, "a read did not complete");
+
+    read_counters(counts);
+    $display("class counters:%s", counts_text(counts));
+    expect_that(counts[ERRC_INTEGRITY] == bad_crc, $sformatf(
+                "%0d CRC errors counted, %0d sent", counts[ERRC_INTEGRITY], bad_crc));
+    expect_that(counts[ERRC_STALE] + counts[ERRC_PROTOCOL] == stale, $sformatf(
+                "%0d stale and protocol errors counted for %0d old Data", counts[ERRC_STALE] + counts[
+                ERRC_PROTOCOL], stale));
+    expect_only_classes(8'h15);
+    remote_run(1, CMD_LOAD, addr);
+    core_run(2, CMD_LOAD, next);
+  endtask
+
+  // poisoned Data for a fill with a merged reader, on the direct path and through the engine
+  task automatic test_remote_poison_merge();
+    line_addr_t hits[$];
+    quiet_channels();
+    fabric_jitter = 0;
+    poison_ok = 1;
+    power_on();
+    port_watch = 1;
+    for (int i = 0; i < RSP_LINES; i++) hits.push_back(line_at(i % 2 ? 2 : 3, 230 + i, 'hA00 + i));
+    make_resident(hits, 6);
+    for (int round = 0; round < 2; round++) begin
+      line_addr_t addr;
+      int index;
+      addr = line_at(1, 120 + round, 'hA40 + round);
+      hold_message(MSG_DATA, HOME_NODE, addr, 0, HOLD_FOREVER, 1);
+      core_do(0, CMD_LOAD, addr);
+      wait_for_sent(MSG_GETS, addr, 1, 300);
+      core_do(1, CMD_LOAD, addr);
+      cycles(20);
+      if (round == 1) fill_rsp_buffer(0, hits);
+      expect_that(poison_held(HOME_NODE, addr) == 1, "the home's Data was not held");
+      void'(release_from(MSG_DATA, HOME_NODE, DUT_NODE, addr, 0));
+      wait_received(MSG_DATA, addr, 100);
+      cycles(40);
+      rsp_hold[0] = 0;
+      wait_cores();
+      wait_quiet();
+      $display("round %0d, %s: poisoned Data taken at %0d, owner's beat 0 at %0d (%s), reader's at %0d",
+               round, hex_addr(addr), received_cycle(MSG_DATA, addr), seen_cycle(
+               SEEN_CORE_DATA, 0, addr), round == 1 ? "buffer full" : "buffer empty",
+               seen_cycle(SEEN_CORE_DATA, 1, addr));
+      expect_that(count_sent(MSG_GETS, addr, 0) == 1, "the reader did not merge");
+      for (int c = 0; c < 2; c++) begin
+        index = seen_index(SEEN_CORE_DATA, c, addr);
+        expect_that(get_state(c, addr) == CL_S && index >= 0 && port_seen[index].snoop_tag == 1,
+                    $sformatf("l1_%0d: %s, beat 0 %s", c, get_state(c, addr).name(),
+                              index >= 0 && port_seen[index].snoop_tag == 1 ? "poisoned" : "clean"));
+      end
+
+      // hits after the fill, from a core that had no copy
+      for (int c = 2; c < 4; c++) begin
+        core_run(c, CMD_LOAD, addr);
+        expect_that(l1_last_poison[c] == 2'b11, $sformatf(
+                    "hit by l1_%0d: beats poisoned %b", c, l1_last_poison[c]));
+        core_run(c, CMD_EVICT, addr);
+      end
+      core_run(0, CMD_EVICT, addr);
+      core_run(1, CMD_EVICT, addr);
+      core_run(4, CMD_LOAD, addr);
+      expect_that(l1_last_poison[4] == 2'b11, $sformatf(
+                  "hit with no L1 copy left: beats poisoned %b", l1_last_poison[4]));
+
+      // a forward takes the line out of the cluster
+      remote_run(round, CMD_LOAD, addr);
+      wait_quiet();
+      index = last_sent(MSG_DATA, addr);
+      expect_that(index >= 0 && dut_sent[index].poison, "the Data for the forward is not poisoned");
+    end
+    $display("poisoned beats at the L1s %0d, poisoned lines sent %0d", l1_poisoned_beats,
+             dut_poisoned_lines);
+  endtask
+
+  // a Data that fails its CRC, ahead of the original, which the fabric still delivers
+  task automatic test_remote_corrupt_data();
+    line_addr_t addr;
+    tb_msg_t held;
+    int counts[NUM_ERR_CLASSES];
+    log_record_t records[$];
+    int overflow;
+    int copies;
+    quiet_channels();
+    power_on();
+    port_watch = 1;
+    reg_write(REG_CNT_CLEAR, 32'h1FF);
+    copies = 0;
+    for (int round = 0; round < NUM_BANKS; round++) begin
+      int waited;
+      int bad_at;
+      addr = line_at(round, 130, 'hB00 + round);
+      hold_message(MSG_DATA, HOME_NODE, addr, 0, 400, 1);
+      core_do(round, CMD_LOAD, addr);
+      wait_held(MSG_DATA, HOME_NODE, addr, 300, held);
+      inject_as_is(bad_crc_copy(held), 1);
+      copies++;
+      cycles(100);
+      expect_that(get_state(round, addr) == CL_I, "a Data with a bad CRC answered the request");
+      wait_core(round);
+      waited = seen_cycle(SEEN_CORE_DATA, round, addr) - seen_cycle(SEEN_CORE_REQ, round, addr);
+      bad_at = -1;
+      foreach (dut_received[i])
+        if (dut_received[i].fault == 1 && dut_received[i].hdr.addr == addr) bad_at = int'(dut_received_cycle[i]);
+      $display("%s: bad copy taken at %0d, the original at %0d, request served after %0d cycles",
+               hex_addr(addr), bad_at, received_cycle(MSG_DATA, addr), waited);
+      expect_that(waited > 0 && waited <= req_bound, $sformatf(
+                  "request served after %0d cycles", waited));
+      remote_run(round % NUM_REMOTE, CMD_STORE, addr);
+    end
+    wait_quiet();
+    read_counters(counts);
+    $display("class counters:%s", counts_text(counts));
+    expect_that(counts[ERRC_INTEGRITY] == copies, $sformatf(
+                "%0d CRC errors counted, %0d sent", counts[ERRC_INTEGRITY], copies));
+    expect_only_classes(8'h01);
+    pop_log(records, overflow);
+    expect_that(records.size() == copies && overflow == 0, $sformatf(
+                "%0d log records, overflow %0d", records.size(), overflow));
+    foreach (records[i])
+    expect_that(records[i].syndrome == SYN_CRC, $sformatf(
+                "log record %0d: %s", i, records[i].syndrome.name()));
+  endtask
+
+  // a write-back of a core with a full response buffer, in a bank kept busy by other cores' hits
+  task automatic test_wb_busy_bank();
+    line_addr_t hits[$];
+    line_addr_t line;
+    longint unsigned start;
+    longint unsigned released_at;
+    longint unsigned delivered;
+    int written;
+    int acked;
+    quiet_channels();
+    pool.delete();
+    for (int i = 0; i < 8 * NUM_CORES; i++) pool.push_back(line_at(2, 100 + i, 'hC00 + i));
+    power_on();
+    port_watch = 1;
+    foreach (pool[i]) begin
+      core_do(i % NUM_CORES, CMD_STORE, pool[i]);
+      core_do(i % NUM_CORES, CMD_EVICT, pool[i]);
+    end
+    for (int i = 0; i < RSP_LINES; i++) hits.push_back(line_at(i % 2 ? 1 : 3, 240 + i, 'hC40 + i));
+    make_resident(hits, 5);
+    line = line_at(2, 180, 'hC80);
+    core_run(0, CMD_STORE, line);
+    wait_quiet();
+
+    // core 0's buffer is full when its write-back reaches the bank, which the others keep busy
+    fill_rsp_buffer(0, hits);
+    core_do(0, CMD_EVICT, line);
+    cycles(2);
+    for (int c = 1; c < NUM_CORES; c++) l1_ops_left[c] = 1_000_000;
+    l1_ops_left[0] = 0;
+    start = cycle;
+    delivered = responses_delivered;
+    l1_mode = MODE_STREAM;
+    cycles(100);
+    released_at = cycle;
+    rsp_hold[0] = 0;
+    for (int waited = 0; waited < req_bound + 100 && (l1_wb[0] != 0 || l1_busy[0] != 0); waited++)
+      @(posedge clk);
+    cycles(200);
+    delivered = responses_delivered - delivered;
+    for (int c = 1; c < NUM_CORES; c++) l1_ops_left[c] = 0;
+    for (int waited = 0; waited < 2000; waited++) begin
+      bit idle;
+      idle = 1;
+      for (int c = 1; c < NUM_CORES; c++) if (l1_busy[c] != 0) idle = 0;
+      if (idle) break;
+      @(posedge clk);
+    end
+    l1_mode = MODE_DIRECTED;
+    wait_quiet();
+
+    written = seen_cycle(SEEN_WBDATA, 0, line);
+    acked = seen_cycle(SEEN_CORE_WBACK, 0, line);
+    $display(
+        "WbData taken at %0d, core 0 takes responses again at %0d, WbAck at %0d, %0d hits of other cores served in the %0d cycles of their stream, %0.2f a cycle",
+        written, released_at, acked, delivered, cycle - start, real'(delivered) / real'(cycle - start));
+    foreach (hits[i])
+      $display("hit %s: beat 0 at %0d, GrantAck at %0d", hex_addr(hits[i]), seen_cycle(
+               SEEN_CORE_DATA, 0, hits[i]), seen_cycle(SEEN_GRANTACK, 0, hits[i]));
+    expect_that(written >= 0 && written < int'(released_at), "the WbData was not taken before the wait");
+    expect_that(acked >= 0 && acked - written <= req_bound, $sformatf(
+                "WbAck %0d cycles after the WbData", acked - written));
+    foreach (hits[i]) begin
+      int ack;
+      ack = seen_cycle(SEEN_GRANTACK, 0, hits[i]);
+      expect_that(ack >= 0 && ack - int'(released_at) <= req_bound, $sformatf(
+                  "GrantAck for %s %0d cycles after the buffer freed", hex_addr(hits[i]), ack - int'(
+                  released_at)));
+    end
+    remote_run(0, CMD_LOAD, line);
+  endtask
+
+  // one core streams hits to bank 0 on seven IDs while its eighth request goes to bank 3
+  task automatic test_hit_other_bank();
+    line_addr_t near[$];
+    line_addr_t far[$];
+    int asked;
+    int served;
+    longint unsigned delivered;
+    quiet_channels();
+    power_on();
+    port_watch = 1;
+    for (int i = 0; i < 7; i++) near.push_back(line_at(0, 150 + i, 'hD00 + i));
+    for (int i = 0; i < 3; i++) far.push_back(line_at(3, 160 + i, 'hD40 + i));
+    make_resident(near, 2);
+    make_resident(far, 2);
+    foreach (far[k]) begin
+      cmd_t cmd;
+      foreach (near[i]) core_do(0, CMD_LOAD, near[i]);
+      for (int round = 0; round < 600; round++)
+        foreach (near[i]) begin
+          core_do(0, CMD_EVICT, near[i]);
+          core_do(0, CMD_LOAD, near[i]);
+        end
+      cmd.kind = CMD_LOAD;
+      cmd.addr = far[k];
+      l1_cmd[0].insert(7 + 14 * (4 + k), cmd);
+      delivered = responses_delivered;
+      for (int waited = 0; waited < req_bound + 500 && get_state(0, far[k]) == CL_I; waited++)
+        @(posedge clk);
+      delivered = responses_delivered - delivered;
+      l1_cmd[0].delete();
+      wait_core(0);
+      foreach (near[i]) core_run(0, CMD_EVICT, near[i]);
+      wait_quiet();
+      asked  = seen_cycle(SEEN_CORE_REQ, 0, far[k]);
+      served = seen_cycle(SEEN_CORE_DATA, 0, far[k]);
+      $display("%s: request taken at %0d, beat 0 at %0d, %0d hits to bank 0 served meanwhile",
+               hex_addr(far[k]), asked, served, delivered);
+      expect_that(asked >= 0 && served > asked && served - asked <= req_bound, $sformatf(
+                  "request to bank 3 served after %0d cycles", served - asked));
+      core_run(0, CMD_EVICT, far[k]);
+      if (errors > 0) break;
+    end
+  endtask
+
   initial begin
     string name;
     int value;
@@ -3008,13 +3674,22 @@ module bd_tb_tests
       "case_model_reset_forward_target": test_case_model_reset_forward_target();
       "case_model_reset_stale_request": test_case_model_reset_stale_request();
       "case_model_reset_late_owner_store": test_case_model_reset_late_owner_store();
+      "remote_reuse_forward": test_remote_reuse_forward();
+      "remote_merge_full_buffer": test_remote_merge_full_buffer();
+      "remote_victim_wbb_full": test_remote_victim_wbb_full();
+      "remote_stale_data": test_remote_stale_data();
+      "remote_poison_merge": test_remote_poison_merge();
+      "remote_corrupt_data": test_remote_corrupt_data();
+      "wb_busy_bank": test_wb_busy_bank();
+      "hit_other_bank": test_hit_other_bank();
       default: fail("tb", $sformatf("no test named '%s'", test_name));
     endcase
 
     wait_quiet();
     if (!(test_name inside {"faults", "grant_none", "dat_burst", "reset_ports", "reset_cache", "ecc", "review_d", "case_replayed_forward",
                              "case_model_reset_upgrade_granted", "case_model_reset_forward_target",
-                             "case_model_reset_stale_request", "case_model_reset_late_owner_store"}))
+                             "case_model_reset_stale_request", "case_model_reset_late_owner_store",
+                             "remote_stale_data", "remote_corrupt_data"}))
       expect_no_errors_logged();
     $display("home: %0d Nacks, %0d stale PutM, %0d messages dropped, %0d lines poisoned by resets",
              home_nacks, home_stale_putm, home_dropped, home_reset_poisoned);

@@ -1,0 +1,2 @@
+-f dv/tb/files.f
++test=wb_busy_bank

@@ -26,6 +26,15 @@ Targets and tests
        DAT to first beat path is long because a GetS fill still reads the
        RAC line buffer so that readers merged in the cycle the data arrives
        are served.
+   * - A core's request to one bank can wait past the 4,000-cycle bound while
+       the same core streams hits to another bank (``top_hit_other_bank``,
+       marked ``known``).
+     - With seed 1, the RdS of core 0 for line 0x0000350283 in bank 3 is taken
+       at cycle 780 and its first beat leaves at 5224, once the stream to
+       bank 0 has stopped. The first report is at cycle 4779 ("outstanding
+       over 4000 cycles"). The revised response reservations of
+       ``design.rst``, which serve one core's banks in round-robin order, are
+       not yet in the RTL.
    * - Layout signs off for ``bd_wbb`` only (``make pnr``).
      - Two attempts were made on ``bd_bank``. The second routes with no DRC
        violation and meets setup at both corners and hold at the slow corner,

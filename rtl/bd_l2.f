@@ -1,5 +1,6 @@
 -Irtl
 rtl/bd_pkg.sv
+rtl/if/bd_bank_pipe_if.sv
 rtl/if/bd_cfg_if.sv
 rtl/if/bd_err_if.sv
 rtl/if/bd_evt_if.sv
@@ -33,6 +34,8 @@ rtl/bank/bd_dir_array.sv
 rtl/bank/bd_bank_plru.sv
 rtl/bank/bd_bank_arb.sv
 rtl/bank/bd_bank_decode.sv
+rtl/bank/bd_bank_front.sv
+rtl/bank/bd_bank_back.sv
 rtl/bank/bd_bank.sv
 rtl/trk/bd_trk_pkg.sv
 rtl/trk/bd_trk_age.sv

@@ -34,8 +34,8 @@ endmodule
 bind bd_bank bd_lemma_chk u_lemma_chk (
     .clk(clk),
     .rst_n(rst_n),
-    .p2_valid(p2_valid_q && !p2_dead_q),
-    .p2_pass(p2_pass_q),
-    .p2_hit(p2_hit_q),
-    .p2_hit_entry(p2_hit_entry_q)
+    .p2_valid(pipe.p2_valid && !pipe.p2_dead),
+    .p2_pass(pipe.p2_pass),
+    .p2_hit(pipe.p2_hit),
+    .p2_hit_entry(pipe.p2_hit_entry)
 );

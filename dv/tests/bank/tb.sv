@@ -597,9 +597,9 @@ module tb;
         else compare_dir(w, ps, pd, "poison");
       end
 
-      if (dut.dir_wr_en && !init_if.sweep_valid) begin
-        w.set = dut.dir_wr_set;
-        w.dir = dut.dir_wr_entries;
+      if (dut.u_front.dir_wr_en && !init_if.sweep_valid) begin
+        w.set = dut.u_front.dir_wr_set;
+        w.dir = dut.u_front.dir_wr_entries;
         w.cyc = cycle;
         dir_writes.push_back(w);
       end
@@ -720,7 +720,7 @@ module tb;
   end
 
   function automatic bit p0_blocked();
-    return dut.p1_hold;
+    return dut.u_front.p1_hold;
   endfunction
 
   // ------------------------------------------------------------------

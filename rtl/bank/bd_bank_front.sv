@@ -1,0 +1,312 @@
+module bd_bank_front
+  import bd_pkg::*;
+#(
+    parameter int BANK = 0
+) (
+    input logic clk,
+    input logic rst_n,
+    bd_init_if.user init,
+    bd_req_if.dst new_req,
+    bd_pass_if.dst fill,
+    bd_pass_if.dst done,
+    bd_pass_if.dst fwd,
+    bd_pass_if.dst wb,
+    bd_pass_if.dst replay,
+    bd_lookup_if.bank lookup,
+    bd_rsp_if.writer rsp,
+    bd_bank_pipe_if.front pipe
+);
+
+  // sources, highest priority first
+  localparam int SRC_POISON = 0;
+  localparam int SRC_FILL = 1;
+  localparam int SRC_DONE = 2;
+  localparam int SRC_FWD = 3;
+  localparam int SRC_WB = 4;
+  localparam int SRC_REPLAY = 5;
+  localparam int SRC_NEW = 6;
+  localparam int NUM_SRC = 7;
+  localparam int SRC_W = $clog2(NUM_SRC);
+  localparam bank_t BANK_ID = bank_t'(BANK);
+
+  typedef tag_t [NUM_WAYS-1:0] tag_set_t;
+  typedef dir_entry_t [NUM_WAYS-1:0] dir_set_t;
+  typedef logic [RSP_SLOT_W-1:0] slot_t;
+
+  // P0
+  logic p0_open;
+  logic [NUM_SRC-1:0] src_valid;
+  logic [NUM_SRC-1:0] src_rsv;
+  core_t [NUM_SRC-1:0] src_core;
+  pass_t [NUM_SRC-1:0] src_pass;
+  logic [NUM_SRC-1:0] src_take;
+  logic issue;
+  logic [SRC_W-1:0] issue_src;
+  pass_t p0_pass;
+  set_t p0_set;
+  pass_t new_pass;
+
+  // P1
+  logic p1_valid_q;
+  pass_t p1_pass_q;
+  logic p1_rsv_q;
+  slot_t p1_slot_q;
+  logic p1_dead_q;
+  tag_set_t p1_tags_q;
+  logic p1_tags_ram_q;
+  dir_set_t p1_dir_q;
+  logic p1_dir_ram_q;
+  tag_set_t tag_rd;
+  dir_set_t dir_rd;
+  tag_set_t p1_tags;
+  dir_set_t p1_dir;
+  set_t p1_set;
+  tag_t p1_tag;
+  logic p1_hold;
+  logic p1_advance;
+  logic [NUM_WAYS-1:0] p1_match;
+  logic p1_hit;
+  way_t p1_hit_way;
+  logic [NUM_WAYS-1:0] p1_busy;
+  logic [NUM_WAYS-1:0] p1_invalid;
+  logic [NUM_WAYS-1:0] p1_no_l1;
+  logic p1_victim_found;
+  way_t p1_victim_way;
+
+  // P2 as seen from here
+  set_t p2_set;
+  logic dir_wr_en;
+  set_t dir_wr_set;
+  dir_set_t dir_wr_entries;
+  logic poison_kill_p0;
+  logic poison_kill_p1;
+
+  // sources
+  always_comb begin
+    new_pass = '0;
+    new_pass.kind = PASS_REQ;
+    new_pass.addr = new_req.req.addr;
+    new_pass.trk = {new_req.req.core, new_req.req.id};
+    new_pass.op = new_req.req.op;
+  end
+
+  assign src_valid[SRC_POISON] = pipe.poison_valid;
+  assign src_valid[SRC_FILL] = fill.valid;
+  assign src_valid[SRC_DONE] = done.valid;
+  assign src_valid[SRC_FWD] = fwd.valid;
+  assign src_valid[SRC_WB] = wb.valid;
+  assign src_valid[SRC_REPLAY] = replay.valid;
+  assign src_valid[SRC_NEW] = new_req.valid;
+
+  assign src_pass[SRC_POISON] = pipe.poison_pass;
+  assign src_pass[SRC_FILL] = fill.pass;
+  assign src_pass[SRC_DONE] = done.pass;
+  assign src_pass[SRC_FWD] = fwd.pass;
+  assign src_pass[SRC_WB] = wb.pass;
+  assign src_pass[SRC_REPLAY] = replay.pass;
+  assign src_pass[SRC_NEW] = new_pass;
+
+  // passes that may answer a core hold a response line first
+  always_comb begin
+    src_rsv = '0;
+    src_rsv[SRC_DONE] = done.pass.kind == PASS_SNPDONE;
+    src_rsv[SRC_WB] = 1'b1;
+    src_rsv[SRC_REPLAY] = 1'b1;
+    src_rsv[SRC_NEW] = 1'b1;
+    for (int s = 0; s < NUM_SRC; s++) src_core[s] = src_pass[s].trk[TRK_W-1-:CORE_W];
+  end
+
+  // P0 arbitration
+  assign p0_open = rst_n && !init.sweep_valid && !pipe.tag_wr_slot && (!p1_valid_q || !p1_hold);
+
+  bd_bank_arb #(
+      .NUM_SRC  (NUM_SRC),
+      .SHARE_SRC(SRC_NEW)
+  ) u_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .open(p0_open),
+      .src_valid(src_valid),
+      .src_rsv(src_rsv),
+      .src_core(src_core),
+      .src_take(src_take),
+      .rsv_valid(rsp.rsv_valid),
+      .rsv_core(rsp.rsv_core),
+      .rsv_grant(rsp.rsv_grant),
+      .issue(issue),
+      .issue_src(issue_src)
+  );
+
+  assign pipe.poison_take = src_take[SRC_POISON];
+  assign fill.ready = src_take[SRC_FILL];
+  assign done.ready = src_take[SRC_DONE];
+  assign fwd.ready = src_take[SRC_FWD];
+  assign wb.ready = src_take[SRC_WB];
+  assign replay.ready = src_take[SRC_REPLAY];
+  assign new_req.ready = src_take[SRC_NEW];
+
+  assign p0_pass = src_pass[issue_src];
+  assign p0_set = addr_set(p0_pass.addr);
+
+  // tag and directory arrays
+  bd_tag_array u_tags (
+      .clk(clk),
+      .rd_en(issue),
+      .rd_set(p0_set),
+      .rd_tags(tag_rd),
+      .wr_en(pipe.tag_wr_slot),
+      .wr_set(pipe.tag_wr_set),
+      .wr_tags(pipe.tag_wr_tags)
+  );
+
+  always_comb begin
+    if (init.sweep_valid) begin
+      dir_wr_en = 1'b1;
+      dir_wr_set = init.sweep_set;
+      dir_wr_entries = '0;
+    end else begin
+      dir_wr_en = pipe.dir_wr;
+      dir_wr_set = p2_set;
+      dir_wr_entries = pipe.dir_next;
+    end
+  end
+
+  bd_dir_array u_dir (
+      .clk(clk),
+      .rd_en(issue),
+      .rd_set(p0_set),
+      .rd_entries(dir_rd),
+      .wr_en(dir_wr_en),
+      .wr_set(dir_wr_set),
+      .wr_entries(dir_wr_entries)
+  );
+
+  // P1 views, with P2 writes bypassed in
+  assign p2_set  = addr_set(pipe.p2_pass.addr);
+  assign p1_tags = p1_tags_ram_q ? tag_rd : p1_tags_q;
+  assign p1_dir  = p1_dir_ram_q ? dir_rd : p1_dir_q;
+  assign p1_set  = addr_set(p1_pass_q.addr);
+  assign p1_tag  = addr_tag(p1_pass_q.addr);
+
+  // hazard hold
+  always_comb begin
+    p1_hold = 1'b0;
+    if (pipe.p2_valid && p2_set == p1_set) p1_hold = 1'b1;
+    if (pipe.p3_valid && pipe.p3_set == p1_set) p1_hold = 1'b1;
+    if (pipe.p4_valid && pipe.p4_set == p1_set) p1_hold = 1'b1;
+    p1_hold = p1_hold && p1_valid_q;
+  end
+
+  assign p1_advance = p1_valid_q && !p1_hold;
+
+  // A write to a way drops a poison update for it that is issuing or in P1,
+  // because the poison belongs to the data that was there before.
+  assign poison_kill_p0 = pipe.poison_kill && issue && issue_src == SRC_W'(SRC_POISON);
+  assign poison_kill_p1 = pipe.data_wr && p1_valid_q && p1_pass_q.kind == PASS_POISON &&
+      p2_set == p1_set && pipe.data_way == p1_pass_q.way;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      p1_valid_q <= 1'b0;
+    end else if (issue) begin
+      p1_valid_q <= 1'b1;
+    end else if (p1_advance) begin
+      p1_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      p1_pass_q <= p0_pass;
+      p1_rsv_q <= src_rsv[issue_src];
+      p1_slot_q <= rsp.rsv_slot;
+      p1_dead_q <= poison_kill_p0;
+      p1_tags_ram_q <= !(pipe.tag_wr && p2_set == p0_set);
+      p1_tags_q <= pipe.tags_next;
+      p1_dir_ram_q <= !(pipe.dir_wr && p2_set == p0_set);
+      p1_dir_q <= pipe.dir_next;
+    end else if (p1_valid_q) begin
+      p1_dead_q <= p1_dead_q || poison_kill_p1;
+      p1_tags_ram_q <= 1'b0;
+      p1_dir_ram_q <= 1'b0;
+      if (pipe.tag_wr && p2_set == p1_set) p1_tags_q <= pipe.tags_next;
+      else p1_tags_q <= p1_tags;
+      if (pipe.dir_wr && p2_set == p1_set) p1_dir_q <= pipe.dir_next;
+      else p1_dir_q <= p1_dir;
+    end
+  end
+
+  // compare
+  always_comb begin
+    p1_hit_way = '0;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      p1_match[w] = (p1_tags[w] == p1_tag) && (p1_dir[w].state != CL_I);
+      // a way whose line another transaction holds is never a victim
+      p1_busy[w] = p1_dir[w].busy || lookup.trk_locked_ways[w] || lookup.fwd_locked_ways[w];
+      p1_invalid[w] = p1_dir[w].state == CL_I;
+      p1_no_l1[w] = p1_dir[w].sharers == '0;
+    end
+    for (int w = NUM_WAYS - 1; w >= 0; w--) begin
+      if (p1_match[w]) p1_hit_way = way_t'(w);
+    end
+  end
+
+  assign p1_hit = p1_match != '0;
+
+  bd_bank_plru u_plru (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rd_set(p1_set),
+      .busy(p1_busy),
+      .invalid(p1_invalid),
+      .no_l1(p1_no_l1),
+      .victim_found(p1_victim_found),
+      .victim_way(p1_victim_way),
+      .touch_valid(pipe.lru_touch),
+      .touch_set(p2_set),
+      .touch_way(pipe.lru_way)
+  );
+
+  // line lock and write-back buffer lookup
+  assign lookup.valid = p1_valid_q;
+  assign lookup.addr  = p1_pass_q.addr;
+
+  // P2 register
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pipe.p2_valid <= 1'b0;
+    end else begin
+      pipe.p2_valid <= p1_advance;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (p1_advance) begin
+      pipe.p2_pass <= p1_pass_q;
+      pipe.p2_rsv <= p1_rsv_q;
+      pipe.p2_slot <= p1_slot_q;
+      pipe.p2_dead <= p1_dead_q || poison_kill_p1;
+      pipe.p2_tags <= (pipe.tag_wr && p2_set == p1_set) ? pipe.tags_next : p1_tags;
+      pipe.p2_dir <= p1_dir;
+      pipe.p2_hit <= p1_hit;
+      pipe.p2_hit_way <= p1_hit_way;
+      pipe.p2_hit_entry <= p1_dir[p1_hit_way];
+      pipe.p2_victim_found <= p1_victim_found;
+      pipe.p2_victim_way <= p1_victim_way;
+      pipe.p2_victim_entry <= p1_dir[p1_victim_way];
+      pipe.p2_victim_addr <= make_addr(BANK_ID, p1_set, p1_tags[p1_victim_way]);
+      pipe.p2_way_entry <= p1_dir[p1_pass_q.way];
+      pipe.p2_way_tag_match <= p1_tags[p1_pass_q.way] == p1_tag;
+      pipe.p2_way_addr <= make_addr(BANK_ID, p1_set, p1_tags[p1_pass_q.way]);
+      pipe.p2_trk_hit <= lookup.trk_hit;
+      pipe.p2_trk_owner <= lookup.trk_owner;
+      pipe.p2_trk_remote <= lookup.trk_remote;
+      pipe.p2_trk_mergeable <= lookup.trk_mergeable;
+      pipe.p2_fwd_hit <= lookup.fwd_hit;
+      pipe.p2_fwd_owner <= lookup.fwd_owner;
+      pipe.p2_wbb_hit <= lookup.wbb_hit;
+      pipe.p2_wbb_idx <= lookup.wbb_idx;
+    end
+  end
+
+endmodule

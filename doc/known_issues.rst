@@ -77,12 +77,6 @@ Design weaknesses
    * - The forward handler picks write-back buffer reads by lowest entry.
      - A forward with a high entry number could wait behind a steady stream
        of lower ones. No test has shown it.
-   * - The elaboration check warns that four array reads can pass the end of
-       their arrays (``bd_bank``, ``bd_bank_arb``, the RAM wrappers' row
-       select).
-     - The indices come from encoders that stay in range when they are used,
-       but the synthesis tool cannot prove it, and a netlist may give any
-       value there.
 
 Verification gaps
 -----------------

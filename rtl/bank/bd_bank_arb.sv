@@ -21,6 +21,7 @@ module bd_bank_arb
 );
 
   localparam int COUNT_W = $clog2(SHARE_PERIOD);
+  localparam int NUM_PICK = 1 << SRC_W;
 
   logic [NUM_SRC-1:0] refused_q;
   logic [NUM_SRC-1:0] eligible;
@@ -29,6 +30,8 @@ module bd_bank_arb
   logic pick_valid;
   logic [SRC_W-1:0] pick;
   logic refuse;
+  logic [NUM_PICK-1:0] rsv_pad;
+  core_t [NUM_PICK-1:0] core_pad;
 
   // a source refused a response line sits out one cycle so the others can go
   assign eligible = src_valid & ~refused_q;
@@ -45,10 +48,12 @@ module bd_bank_arb
 
   assign pick_valid = eligible != '0;
 
-  // reservation
-  assign rsv_valid = open && pick_valid && src_rsv[pick];
-  assign rsv_core = src_core[pick];
-  assign issue = open && pick_valid && (!src_rsv[pick] || rsv_grant);
+  // reservation, selected over a power-of-two table so no pick reads past it
+  assign rsv_pad = NUM_PICK'(src_rsv);
+  assign core_pad = (NUM_PICK * CORE_W)'(src_core);
+  assign rsv_valid = open && pick_valid && rsv_pad[pick];
+  assign rsv_core = core_pad[pick];
+  assign issue = open && pick_valid && (!rsv_pad[pick] || rsv_grant);
   assign refuse = rsv_valid && !rsv_grant;
   assign issue_src = pick;
 

@@ -27,6 +27,7 @@ module bd_bank_front
   localparam int SRC_NEW = 6;
   localparam int NUM_SRC = 7;
   localparam int SRC_W = $clog2(NUM_SRC);
+  localparam int NUM_PICK = 1 << SRC_W;
   localparam bank_t BANK_ID = bank_t'(BANK);
 
   typedef tag_t [NUM_WAYS-1:0] tag_set_t;
@@ -42,6 +43,8 @@ module bd_bank_front
   logic [NUM_SRC-1:0] src_take;
   logic issue;
   logic [SRC_W-1:0] issue_src;
+  pass_t [NUM_PICK-1:0] pass_pad;
+  logic [NUM_PICK-1:0] rsv_pad;
   pass_t p0_pass;
   set_t p0_set;
   pass_t new_pass;
@@ -145,7 +148,10 @@ module bd_bank_front
   assign replay.ready = src_take[SRC_REPLAY];
   assign new_req.ready = src_take[SRC_NEW];
 
-  assign p0_pass = src_pass[issue_src];
+  // padded to a power of two so the issue index stays inside
+  assign pass_pad = ($bits(pass_pad))'(src_pass);
+  assign rsv_pad = NUM_PICK'(src_rsv);
+  assign p0_pass = pass_pad[issue_src];
   assign p0_set = addr_set(p0_pass.addr);
 
   // tag and directory arrays
@@ -218,7 +224,7 @@ module bd_bank_front
   always_ff @(posedge clk) begin
     if (issue) begin
       p1_pass_q <= p0_pass;
-      p1_rsv_q <= src_rsv[issue_src];
+      p1_rsv_q <= rsv_pad[issue_src];
       p1_slot_q <= rsp.rsv_slot;
       p1_dead_q <= poison_kill_p0;
       p1_tags_ram_q <= !(pipe.tag_wr && p2_set == p0_set);

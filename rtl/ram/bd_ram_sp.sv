@@ -60,7 +60,6 @@ module bd_ram_sp #(
 
     logic [TILE_ADDR_W-1:0] tile_addr;
     logic [ROW_W-1:0] row;
-    logic [ROW_W-1:0] read_row_q;
     logic [PAD_W-1:0] wdata_pad;
     logic [PAD_W-1:0] row_rdata[ROWS];
 
@@ -76,11 +75,29 @@ module bd_ram_sp #(
     assign wdata_pad = PAD_W'(wdata);
 
     // the row of the last read picks the output, so it holds like a macro
-    always_ff @(posedge clk) begin
-      if (en && !we) read_row_q <= row;
-    end
+    if (ROWS > 1) begin : g_row_select
+      localparam int ROW_SLOTS = 1 << ROW_W;
 
-    assign rdata = row_rdata[read_row_q][WIDTH-1:0];
+      logic [ROW_W-1:0] read_row_q;
+      logic [ROW_SLOTS-1:0][PAD_W-1:0] slot_rdata;
+
+      always_ff @(posedge clk) begin
+        if (en && !we) read_row_q <= row;
+      end
+
+      // rows padded to a power of two so that the select stays in range
+      for (genvar r = 0; r < ROW_SLOTS; r++) begin : g_slot
+        if (r < ROWS) begin : g_used
+          assign slot_rdata[r] = row_rdata[r];
+        end else begin : g_pad
+          assign slot_rdata[r] = '0;
+        end
+      end
+
+      assign rdata = slot_rdata[read_row_q][WIDTH-1:0];
+    end else begin : g_row_fixed
+      assign rdata = row_rdata[0][WIDTH-1:0];
+    end
 
     for (genvar r = 0; r < ROWS; r++) begin : g_row
       logic tile_ce;

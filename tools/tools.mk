@@ -6,8 +6,9 @@ SIM_RANDOM_INIT := --two-state=random:{seed} --two-state-module bd_l2
 # a line the simulator prints when the design does not compile
 SIM_BUILD_ERROR := ^[^ :]+:[0-9]+(:[0-9]+)?: error:
 
-# elaboration check: latches, loops, undriven and multiply driven nets
-ELAB_CMD = gatesyn lint --rules chip --no-latches --portable --empty-blackboxes
+# elaboration check: latches, loops, undriven and multiply driven nets, and
+# array reads that can pass the end of the array
+ELAB_CMD = sh tools/elab.sh gatesyn lint --rules chip --no-latches --portable --empty-blackboxes
 
 # synthesis, driven by the SYNTH_* variables in the environment
 SYNTH_TOOL = gatesyn

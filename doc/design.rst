@@ -59,7 +59,7 @@ Units and files
      - ``bd_core_egress``
      - per-core response buffers of four lines with reservation, snoop queues
    * - bank (x4)
-     - ``bd_bank``
+     - ``bd_bank``, ``bd_bank_front``, ``bd_bank_back``
      - P0 to P4, tag SRAM, directory register file, pseudo-LRU, data array
    * - tracker
      - ``bd_tracker``
@@ -151,6 +151,21 @@ write-back buffer state it sees may not yet include the effect of the older
 pass. The directory register file is written in P2 and read in P0, so passes
 to the same set in flight are bypassed from the P2 write. A tag write (fill
 only) takes the next cycle's read slot.
+
+The front of the pipeline (``bd_bank_front``) holds P0 and P1 with the tag
+and directory arrays, the pseudo-LRU and the hazard hold. The back
+(``bd_bank_back``) holds P2 to P4 with the decode, the data array and the
+outputs. They are joined by ``bd_bank_pipe_if``, which carries the P2 pass
+to the back and returns the P2 writes, the sets in P3 and P4 and the poison
+updates to the front.
+
+A double error found in P3 on a line whose directory poison bit is clear
+queues a poison update, a pass of its own (``PASS_POISON``) that sets the bit
+in P2. Every such read queues its own update. The back keeps four, which is
+enough because an update wins every pick at P0 and new requests are not
+promoted by their share while one waits, so only the three passes behind the
+failing read can add more. A data write to the way drops a pending update,
+because the poison belonged to the data that was there before.
 
 Pass decode in P2
 -----------------

@@ -61,10 +61,6 @@ Design weaknesses
 
    * - Item
      - Reason
-   * - A second uncorrectable read while a poison update is pending loses the
-       second update.
-     - The data still leaves poisoned and the error is logged, but that
-       line's directory poison bit is not set.
    * - The RAC keeps at most four pending error reports and drops further
        ones.
      - A burst of more than four bad responses in consecutive cycles can go

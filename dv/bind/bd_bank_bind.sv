@@ -29,5 +29,7 @@ bind bd_bank bd_bank_chk u_chk (
     .rsp_cancel_valid(rsp.cancel_valid),
     .wbb_wr_valid(wbb.wr_valid),
     .fwd_data_valid(fwd_data.valid),
-    .err_valid(err.valid)
+    .err_valid(err.valid),
+    .poison_new(u_back.poison_new),
+    .poison_full(&u_back.poison_valid_q)
 );

@@ -16,6 +16,11 @@ module bd_bank_back
   typedef dir_entry_t [NUM_WAYS-1:0] dir_set_t;
   typedef logic [RSP_SLOT_W-1:0] slot_t;
 
+  // Four updates cover the first bad read and the three passes that can follow
+  // it into P3 before the front stops issuing anything but poison updates.
+  localparam int POISON_SLOTS = 4;
+  localparam int POISON_W = $clog2(POISON_SLOTS);
+
   // P2
   set_t p2_set;
   logic dec_evt_valid;
@@ -46,9 +51,12 @@ module bd_bank_back
   set_t tag_wr_set_q;
   tag_set_t tag_wr_tags_q;
   logic p2_data_wr;
-  logic poison_pend_q;
-  pass_t poison_pass_q;
-  logic poison_kill_pend;
+  logic [POISON_SLOTS-1:0] poison_valid_q;
+  line_addr_t [POISON_SLOTS-1:0] poison_addr_q;
+  way_t [POISON_SLOTS-1:0] poison_way_q;
+  logic [POISON_SLOTS-1:0] poison_kill;
+  logic [POISON_W-1:0] poison_head;
+  logic [POISON_W-1:0] poison_free;
 
   // P3
   logic p3_valid_q;
@@ -234,12 +242,6 @@ module bd_bank_back
     if (pipe.p2_valid) evt.evt <= dec_evt;
   end
 
-  // A write to a way drops any poison update still pending for it, because
-  // the poison belongs to the data that was there when the error was found.
-  assign poison_kill_pend = p2_data_wr && p2_set == addr_set(
-      poison_pass_q.addr
-  ) && dec_data_way == poison_pass_q.way;
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       p3_valid_q <= 1'b0;
@@ -290,32 +292,54 @@ module bd_bank_back
     end
   end
 
-  // poison update pass
-  assign poison_new = p3_ecc_uncorr && !p3_line_poison_q &&
-      (!poison_pend_q || pipe.poison_take || poison_kill_pend);
+  // poison updates
+  assign poison_new = p3_ecc_uncorr && !p3_line_poison_q;
+
+  // A write to a way drops the poison updates still pending for it, because
+  // the poison belongs to the data that was there when the error was found.
+  for (genvar i = 0; i < POISON_SLOTS; i++) begin : g_poison_kill
+    assign poison_kill[i] = p2_data_wr && p2_set == addr_set(
+        poison_addr_q[i]
+    ) && dec_data_way == poison_way_q[i];
+  end
+
+  always_comb begin
+    poison_head = '0;
+    poison_free = '0;
+    for (int i = POISON_SLOTS - 1; i >= 0; i--) begin
+      if (poison_valid_q[i]) poison_head = POISON_W'(i);
+      if (!poison_valid_q[i]) poison_free = POISON_W'(i);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      poison_pend_q <= 1'b0;
-    end else if (poison_new) begin
-      poison_pend_q <= 1'b1;
-    end else if (pipe.poison_take || poison_kill_pend) begin
-      poison_pend_q <= 1'b0;
+      poison_valid_q <= '0;
+    end else begin
+      for (int i = 0; i < POISON_SLOTS; i++) begin
+        if (poison_kill[i] || (pipe.poison_take && poison_head == POISON_W'(i)))
+          poison_valid_q[i] <= 1'b0;
+      end
+      if (poison_new) poison_valid_q[poison_free] <= 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
     if (poison_new) begin
-      poison_pass_q <= '0;
-      poison_pass_q.kind <= PASS_POISON;
-      poison_pass_q.addr <= p3_addr_q;
-      poison_pass_q.way <= p3_way_q;
+      poison_addr_q[poison_free] <= p3_addr_q;
+      poison_way_q[poison_free]  <= p3_way_q;
     end
   end
 
-  assign pipe.poison_valid = poison_pend_q;
-  assign pipe.poison_pass  = poison_pass_q;
-  assign pipe.poison_kill  = poison_kill_pend;
+  always_comb begin
+    pipe.poison_pass = '0;
+    pipe.poison_pass.kind = PASS_POISON;
+    pipe.poison_pass.addr = poison_addr_q[poison_head];
+    pipe.poison_pass.way = poison_way_q[poison_head];
+  end
+
+  assign pipe.poison_valid = poison_valid_q != '0;
+  assign pipe.poison_kill  = poison_kill[poison_head];
 
   // error report, one a cycle, ecc first
   always_ff @(posedge clk) begin

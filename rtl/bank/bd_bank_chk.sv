@@ -33,7 +33,9 @@ module bd_bank_chk
     input logic rsp_cancel_valid,
     input logic wbb_wr_valid,
     input logic fwd_data_valid,
-    input logic err_valid
+    input logic err_valid,
+    input logic poison_new,
+    input logic poison_full
 );
 
   // handshakes
@@ -97,6 +99,10 @@ module bd_bank_chk
   assert property (@(posedge clk) disable iff (!rst_n) evt_valid |-> !$isunknown(
       evt_kind
   ) && evt_kind != EVT_NONE);
+
+  // every uncorrectable read finds a free poison slot
+  a_poison_room :
+  assert property (@(posedge clk) disable iff (!rst_n) poison_new |-> !poison_full);
 
   // outputs of P4
   a_wbb_claimed :

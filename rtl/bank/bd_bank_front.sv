@@ -99,7 +99,10 @@ module bd_bank_front
   assign src_valid[SRC_FWD] = fwd.valid;
   assign src_valid[SRC_WB] = wb.valid;
   assign src_valid[SRC_REPLAY] = replay.valid;
-  assign src_valid[SRC_NEW] = new_req.valid;
+  // A poison update wins every pick but that of a request promoted by its
+  // guaranteed share, so requests are held back while one waits. This keeps
+  // the number of pending updates within the back's four slots.
+  assign src_valid[SRC_NEW] = new_req.valid && !pipe.poison_valid;
 
   assign src_pass[SRC_POISON] = pipe.poison_pass;
   assign src_pass[SRC_FILL] = fill.pass;

@@ -44,6 +44,13 @@ package bank_ref_pkg;
     line_addr_t err_addr;
   } outcome_t;
 
+  // a directory poison update owed to an uncorrectable read
+  typedef struct {
+    set_t set;
+    way_t way;
+    tag_t tag;
+  } poison_update_t;
+
   class bank_ref;
     bank_t bank;
     dir_entry_t dir[NUM_SETS][NUM_WAYS];
@@ -53,10 +60,7 @@ package bank_ref_pkg;
     bit stored_poison[NUM_SETS][NUM_WAYS];
     int ecc[NUM_SETS][NUM_WAYS];
     int inject_armed;
-    bit poison_pending;
-    set_t poison_set;
-    way_t poison_way;
-    tag_t poison_tag;
+    poison_update_t poison_pending[$];
 
     function new(bank_t b);
       bank = b;
@@ -75,7 +79,7 @@ package bank_ref_pkg;
         end
       end
       inject_armed   = 0;
-      poison_pending = 0;
+      poison_pending = {};
     endfunction
 
     function dir_set_t get_set(set_t s);
@@ -159,7 +163,9 @@ package bank_ref_pkg;
       stored_poison[s][w] = p;
       ecc[s][w] = inject_armed;
       inject_armed = 0;
-      if (poison_pending && poison_set == s && poison_way == way_t'(w)) poison_pending = 0;
+      for (int i = poison_pending.size() - 1; i >= 0; i--)
+      if (poison_pending[i].set == s && poison_pending[i].way == way_t'(w))
+        poison_pending.delete(i);
     endfunction
 
     function void read_line(set_t s, int w, line_addr_t a, ref outcome_t o, output line_t d,
@@ -177,22 +183,38 @@ package bank_ref_pkg;
         o.err_addr = a;
         p[0] = 1;
         known = 0;
-        if (!dir[s][w].poison && !poison_pending) begin
-          poison_pending = 1;
-          poison_set = s;
-          poison_way = way_t'(w);
-          poison_tag = tags[s][w];
-        end
+        if (!dir[s][w].poison) poison_pending.push_back('{s, way_t'(w), tags[s][w]});
       end
     endfunction
 
-    // the poison update pass: returns 0 when none was due
-    function bit apply_poison(output set_t s, output dir_set_t r);
-      if (!poison_pending) return 0;
-      poison_pending = 0;
-      s = poison_set;
-      if (dir[s][poison_way].state != CL_I && tags[s][poison_way] == poison_tag)
-        dir[s][poison_way].poison = 1;
+    // updates whose line has left its way are dropped by their pass
+    function int poison_owed();
+      for (int i = poison_pending.size() - 1; i >= 0; i--) begin
+        if (dir[poison_pending[i].set][poison_pending[i].way].state == CL_I ||
+            tags[poison_pending[i].set][poison_pending[i].way] != poison_pending[i].tag)
+          poison_pending.delete(i);
+      end
+      return poison_pending.size();
+    endfunction
+
+    // the poison update pass for set s, matched by its result when two are
+    // owed in one set: returns 0 when none was due
+    function bit apply_poison(set_t s, dir_set_t seen, output dir_set_t r);
+      int pick;
+      void'(poison_owed());
+      pick = -1;
+      foreach (poison_pending[i]) begin
+        if (poison_pending[i].set == s) begin
+          if (pick < 0) pick = i;
+          if (seen[poison_pending[i].way].poison && !dir[s][poison_pending[i].way].poison)
+            pick = i;
+        end
+      end
+      if (pick < 0) return 0;
+      if (dir[s][poison_pending[pick].way].state != CL_I &&
+          tags[s][poison_pending[pick].way] == poison_pending[pick].tag)
+        dir[s][poison_pending[pick].way].poison = 1;
+      poison_pending.delete(pick);
       r = get_set(s);
       return 1;
     endfunction

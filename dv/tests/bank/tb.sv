@@ -593,8 +593,8 @@ module tb;
       // a directory write with no event is the poison update
       if (dir_writes.size() > 0 && dir_writes[0].cyc == cycle - 1) begin
         w = dir_writes.pop_front();
-        if (!model.apply_poison(ps, pd)) fail("directory write with no pass");
-        else compare_dir(w, ps, pd, "poison");
+        if (!model.apply_poison(w.set, w.dir, pd)) fail("directory write with no pass");
+        else compare_dir(w, w.set, pd, "poison");
       end
 
       if (dut.u_front.dir_wr_en && !init_if.sweep_valid) begin
@@ -1380,6 +1380,56 @@ module tb;
     drain();
   endtask
 
+  task automatic arm_double_error();
+    @(posedge clk);
+    cfg_if.ecc_inject_valid <= 1'b1;
+    cfg_if.ecc_inject_bits  <= 2'b11;
+    @(posedge clk);
+    cfg_if.ecc_inject_valid <= 1'b0;
+    model.inject_armed = 2;
+  endtask
+
+  task automatic test_poison_burst();
+    bank_evt_t e;
+    way_t way_a;
+    way_t way_b;
+    way_t way_c;
+    line_addr_t a;
+    line_addr_t b;
+    line_addr_t c;
+    a = line(20, 'hA00);
+    b = line(21, 'hA01);
+    c = line(20, 'hA02);
+
+    // two lines stored with double errors and a clean one in the first set
+    arm_double_error();
+    install(1, 0, REQ_RDX, a, GRANT_M, way_a);
+    drain();
+    arm_double_error();
+    install(2, 0, REQ_RDX, b, GRANT_M, way_b);
+    drain();
+    install(3, 0, REQ_RDX, c, GRANT_M, way_c);
+    drain();
+
+    // The third read is held in P1 behind the first, which closes P0, so the
+    // second error is found while the first poison update still waits.
+    request(1, 1, REQ_RDX, a);
+    request(2, 1, REQ_RDX, b);
+    request(3, 1, REQ_RDX, c);
+    expect_evt(EVT_GRANT, e);
+    expect_evt(EVT_GRANT, e);
+    expect_evt(EVT_GRANT, e);
+    drain();
+    if (model.poison_owed() != 0) fail("poison update of an uncorrectable read never made");
+
+    // both lines now read back poisoned from the directory
+    req_evt(1, 2, REQ_RDX, a, EVT_GRANT, e);
+    req_evt(2, 2, REQ_RDX, b, EVT_GRANT, e);
+    drain();
+    if (!model.dir[20][way_a].poison || !model.dir[21][way_b].poison)
+      fail("poison bit not set by the model");
+  endtask
+
   // ------------------------------------------------------------------
   task automatic test_random();
     int outstanding;
@@ -1511,6 +1561,7 @@ module tb;
     test_reservation();
     test_share();
     test_ecc();
+    test_poison_burst();
 
     // reset in the middle of traffic, then a request waiting for the first cycle after the sweep
     request(0, 7, REQ_RDS, line(25, 'hB00));

@@ -306,3 +306,5 @@ Verification
      - Random line traffic, injected single and double errors, stored
        single and double errors in every word, outvoted poison copies, and
        a read in the first cycle after a cache reset.
+   * - ``data_array_reduced``
+     - The same test on the reduced build's tiling.

@@ -83,11 +83,6 @@ Verification gaps
 
    * - Item
      - Reason
-   * - The bank unit test does not model locked ways.
-     - Victim choice that skips ways held by another transaction is covered
-       only by the top-level tests (``top_random_read`` and others).
-   * - The data-array unit test runs on the full build only.
-     - Its planted bit flips assume the full build's macro tiling.
    * - The top-level testbench takes about 11 minutes to build under
        Verilator.
      - Coverage therefore builds it once and runs every test from the same

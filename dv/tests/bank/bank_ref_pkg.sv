@@ -11,6 +11,8 @@ package bank_ref_pkg;
     fwd_idx_t fwd_owner;
     logic wbb_hit;
     wbb_idx_t wbb_idx;
+    logic [NUM_WAYS-1:0] trk_locked_ways;
+    logic [NUM_WAYS-1:0] fwd_locked_ways;
   } look_t;
 
   typedef dir_entry_t [NUM_WAYS-1:0] dir_set_t;
@@ -119,7 +121,8 @@ package bank_ref_pkg;
       end
     endfunction
 
-    function int victim(set_t s);
+    // ways that a tracker or forward entry holds are never victims
+    function int victim(set_t s, logic [NUM_WAYS-1:0] locked);
       bit [NUM_WAYS-1:0] pick;
       int node;
       int low;
@@ -130,11 +133,12 @@ package bank_ref_pkg;
       bit up;
       pick = '0;
       for (int w = 0; w < NUM_WAYS; w++)
-      if (!dir[s][w].busy && dir[s][w].state == CL_I) pick[w] = 1;
+      if (!dir[s][w].busy && !locked[w] && dir[s][w].state == CL_I) pick[w] = 1;
       if (pick == 0)
         for (int w = 0; w < NUM_WAYS; w++)
-        if (!dir[s][w].busy && dir[s][w].sharers == 0) pick[w] = 1;
-      if (pick == 0) for (int w = 0; w < NUM_WAYS; w++) if (!dir[s][w].busy) pick[w] = 1;
+        if (!dir[s][w].busy && !locked[w] && dir[s][w].sharers == 0) pick[w] = 1;
+      if (pick == 0)
+        for (int w = 0; w < NUM_WAYS; w++) if (!dir[s][w].busy && !locked[w]) pick[w] = 1;
       if (pick == 0) return -1;
       node = 0;
       low  = 0;
@@ -346,7 +350,7 @@ package bank_ref_pkg;
           end
         end
       end else begin
-        v = victim(s);
+        v = victim(s, lk.trk_locked_ways | lk.fwd_locked_ways);
         if (v < 0) begin
           o.evt.kind = EVT_RETRY;
           o.evt.msg_type = msg_type_e'({1'b0, p.kind});

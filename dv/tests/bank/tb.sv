@@ -121,6 +121,10 @@ module tb;
   int wbb_entry[POOL];
   look_t look_vis[POOL];
   line_addr_t pool_vis[POOL];
+  logic [NUM_WAYS-1:0] trk_ways[NUM_SETS];
+  logic [NUM_WAYS-1:0] fwd_ways[NUM_SETS];
+  logic [NUM_WAYS-1:0] trk_ways_vis[NUM_SETS];
+  logic [NUM_WAYS-1:0] fwd_ways_vis[NUM_SETS];
 
   function automatic int pool_index(line_addr_t a);
     for (int i = 0; i < pool_used; i++) if (pool_addr[i] == a) return i;
@@ -160,8 +164,12 @@ module tb;
   endfunction
 
   function automatic look_t look_addr(line_addr_t a);
-    for (int i = 0; i < pool_used; i++) if (pool_addr[i] == a) return look_of(i);
-    return '0;
+    look_t l;
+    l = '0;
+    for (int i = 0; i < pool_used; i++) if (pool_addr[i] == a) l = look_of(i);
+    l.trk_locked_ways = trk_ways[addr_set(a)];
+    l.fwd_locked_ways = fwd_ways[addr_set(a)];
+    return l;
   endfunction
 
   always_comb begin
@@ -173,9 +181,8 @@ module tb;
     lookup_if.fwd_owner = '0;
     lookup_if.wbb_hit = 1'b0;
     lookup_if.wbb_idx = '0;
-    // locked ways are not modelled here, so every way stays a victim candidate
-    lookup_if.trk_locked_ways = '0;
-    lookup_if.fwd_locked_ways = '0;
+    lookup_if.trk_locked_ways = trk_ways_vis[addr_set(lookup_if.addr)];
+    lookup_if.fwd_locked_ways = fwd_ways_vis[addr_set(lookup_if.addr)];
     for (int i = 0; i < POOL; i++) begin
       if (pool_vis[i] == lookup_if.addr) begin
         lookup_if.trk_hit = look_vis[i].trk_hit;
@@ -715,6 +722,10 @@ module tb;
     for (int c = 0; c < NUM_CORES; c++)
     for (int k = 0; k < RSP_LINES; k++) slot_free_vis[c][k] <= slot_state[c][k] == 0;
     core_block_vis <= core_block;
+    for (int k = 0; k < NUM_SETS; k++) begin
+      trk_ways_vis[k] <= trk_ways[k];
+      fwd_ways_vis[k] <= fwd_ways[k];
+    end
     for (int k = 0; k < NUM_WBB; k++) wbb_free_vis[k] <= wbb_state[k] == 0;
     wbb_full_vis <= wbb_full;
   end
@@ -1338,12 +1349,7 @@ module tb;
 
     // double error: poisoned data, then the poison bit set by its own pass
     a = line(19, 'h901);
-    @(posedge clk);
-    cfg_if.ecc_inject_valid <= 1'b1;
-    cfg_if.ecc_inject_bits  <= 2'b11;
-    @(posedge clk);
-    cfg_if.ecc_inject_valid <= 1'b0;
-    model.inject_armed = 2;
+    arm_double_error();
     install(2, 0, REQ_RDX, a, GRANT_M, way);
     drain();
     req_evt(2, 1, REQ_RDX, a, EVT_GRANT, e);
@@ -1361,12 +1367,7 @@ module tb;
 
     // a write right behind the failing read drops the pending poison update
     a = line(19, 'h902);
-    @(posedge clk);
-    cfg_if.ecc_inject_valid <= 1'b1;
-    cfg_if.ecc_inject_bits  <= 2'b11;
-    @(posedge clk);
-    cfg_if.ecc_inject_valid <= 1'b0;
-    model.inject_armed = 2;
+    arm_double_error();
     install(4, 0, REQ_RDX, a, GRANT_M, way);
     drain();
     request(4, 1, REQ_RDX, a);
@@ -1378,6 +1379,49 @@ module tb;
     if (model.dir[19][way].poison) fail("stale poison update applied");
     req_evt(5, 0, REQ_RDS, a, EVT_GRANT, e);
     drain();
+  endtask
+
+  task automatic test_locked_ways();
+    bank_evt_t e;
+    way_t way;
+
+    // only way 15 is free of locks in an empty set
+    trk_ways[30] = 16'h00ff;
+    fwd_ways[30] = 16'h7f00;
+    idle(2);
+    req_evt(4, 3, REQ_RDX, line(30, 'hC00), EVT_MISS, e);
+    if (e.way != 4'd15) fail($sformatf("victim way %0d among locked ways, expected 15", e.way));
+    fill_line(4, 3, line(30, 'hC00), e.way, GRANT_M, 8'h10);
+    drain();
+
+    // every way locked: the request retries
+    trk_ways[30] = 16'hffff;
+    idle(2);
+    req_evt(5, 3, REQ_RDS, line(30, 'hC01), EVT_RETRY, e);
+    drain();
+
+    // a locked invalid way loses to a free valid line with no L1 copy
+    writeback(4, line(30, 'hC00), 0);
+    expect_evt(EVT_WB_DONE, e);
+    drain();
+    trk_ways[30] = 16'h7fff;
+    fwd_ways[30] = 16'h0000;
+    idle(2);
+    req_evt(5, 4, REQ_RDS, line(30, 'hC02), EVT_MISS, e);
+    if (e.way != 4'd15 || !e.victim_valid) fail("locked invalid way taken over a free line");
+    drain();
+
+    // forward locks alone
+    trk_ways[30] = 16'h0000;
+    fwd_ways[30] = 16'hbfff;
+    idle(2);
+    req_evt(6, 3, REQ_RDS, line(30, 'hC03), EVT_MISS, e);
+    if (e.way != 4'd14) fail($sformatf("victim way %0d among forward locks, expected 14", e.way));
+    way = e.way;
+    fill_line(6, 3, line(30, 'hC03), way, GRANT_E, 8'h40);
+    drain();
+    fwd_ways[30] = '0;
+    idle(2);
   endtask
 
   task automatic arm_double_error();
@@ -1498,6 +1542,16 @@ module tb;
         end
       end
 
+      // ways locked by other transactions, changed while no pass of the set is in flight
+      if ($urandom_range(99) < 2) begin
+        set_t locked_set;
+        locked_set = set_t'($urandom_range(22, 21));
+        if (!set_in_flight(locked_set)) begin
+          trk_ways[locked_set] = NUM_WAYS'($urandom() & $urandom() & $urandom());
+          fwd_ways[locked_set] = NUM_WAYS'($urandom() & $urandom() & $urandom() & $urandom());
+        end
+      end
+
       // backpressure
       if ($urandom_range(99) < 2) core_block[$urandom_range(7)] = 1;
       if ($urandom_range(99) < 10) core_block = '0;
@@ -1540,6 +1594,10 @@ module tb;
     cancel_count = 0;
     for (int c = 0; c < NUM_CORES; c++) for (int k = 0; k < RSP_LINES; k++) slot_state[c][k] = 0;
     for (int k = 0; k < NUM_WBB; k++) wbb_state[k] = 0;
+    for (int k = 0; k < NUM_SETS; k++) begin
+      trk_ways[k] = '0;
+      fwd_ways[k] = '0;
+    end
     for (int k = 0; k < 16; k++) evt_count[k] = 0;
     for (int k = 0; k < 8; k++) fwdr_count[k] = 0;
     cfg_if.cluster_id = '0;
@@ -1562,6 +1620,7 @@ module tb;
     test_share();
     test_ecc();
     test_poison_burst();
+    test_locked_ways();
 
     // reset in the middle of traffic, then a request waiting for the first cycle after the sweep
     request(0, 7, REQ_RDS, line(25, 'hB00));

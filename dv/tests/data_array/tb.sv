@@ -1,12 +1,20 @@
 module tb;
   import bd_pkg::*;
 
-  // storage layout of the full build: 4,096 rows of 582 bits on two rows of 2048x39
+  // storage layout: 4,096 rows of 582 bits on two rows of 2048x39 macros in
+  // the full build, 1,024 rows on four rows of 256x256 in the reduced one
   localparam int ROW_W = LINE_ECC_W + 2 * 3;
+`ifdef BD_REDUCED
+  localparam int TILE_DEPTH = 256;
+  localparam int TILE_WIDTH = 256;
+  localparam int TILE_ROWS = 4;
+  localparam int TILE_COLS = 3;
+`else
   localparam int TILE_DEPTH = 2048;
   localparam int TILE_WIDTH = 39;
   localparam int TILE_ROWS = 2;
   localparam int TILE_COLS = 15;
+`endif
   localparam int NUM_LINES = 1 << LINE_INDEX_W;
   localparam int RANDOM_OPS = 3000;
   localparam int POOL = 40;

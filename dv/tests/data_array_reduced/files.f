@@ -1,0 +1,2 @@
++define+BD_REDUCED
+-f dv/tests/data_array/files.f

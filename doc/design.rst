@@ -56,7 +56,7 @@ Units and files
      - per-core request queues per bank, request checks, bank hash, SRSP
        queues and beat assembly, in-order retirement of each core's SRSP
    * - core egress
-     - ``bd_core_egress``
+     - ``bd_core_egress``, ``bd_rsp_buffer``
      - per-core response buffers of four lines with reservation, snoop queues
    * - bank (x4)
      - ``bd_bank``, ``bd_bank_front``, ``bd_bank_back``
@@ -119,10 +119,8 @@ P0 takes at most one pass a cycle, from these sources in falling priority:
 5. new requests from ingress (``bd_req_if``)
 
 New requests are granted at least one cycle in eight when they are waiting,
-so a stream of higher-priority passes cannot starve them. A pass that needs a
-response line (a request, or a write-back that answers WbAck) is picked only
-once the egress has granted a reservation for that core. A pass whose
-reservation turns out to be unused returns it.
+so a stream of higher-priority passes cannot starve them. A pass that may
+need a response line gets its slot as described in `Response reservations`_.
 
 .. list-table::
    :header-rows: 1
@@ -414,10 +412,57 @@ Each core's SRSP messages are queued and retire in arrival order. WbData beats
 are assembled into a line and offered to the bank as ``PASS_WB``. A snoop
 response or GrantAck behind a WbData waits for that WbData's ``EVT_WB_DONE``.
 
-Each core's response buffer holds four lines. A writer (a bank or the RAC)
-reserves a slot before it reads data for that core, writes the slot later and
-may give an unused slot back. Slots leave in the order their lines were
-written, two beats a line.
+Each core's response buffer (``bd_rsp_buffer``) holds four lines. Slots
+leave in the order their lines were written, two beats a line, and a line
+written in one cycle is on the port from the next.
+
+Response reservations
+~~~~~~~~~~~~~~~~~~~~~
+
+A writer reserves a slot of a core before it writes a line for that core,
+writes it later, and may give an unused slot back (``cancel``). The four
+banks and the RAC are the writers (``bd_rsp_if``). No bank's P0 issue depends
+on a reservation made in the same cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Writer
+     - Request
+     - Answer
+   * - RAC
+     - ``rsv_valid``, ``rsv_core`` in cycle t
+     - ``rsv_grant``, ``rsv_slot`` in cycle t, from the slot states at the
+       start of t. The RAC may write the slot in t.
+   * - bank b
+     - ``rsv_valid``, ``rsv_core`` in cycle t
+     - ``rsv_grant``, ``rsv_slot`` registered, valid in t + 1 only. The slot
+       is reserved from t + 1.
+
+The banks' requests of one cycle are served after the RAC's. Requests of
+several banks for one core are served in rotating order, from a pointer per
+core that moves past the last bank served, so a bank cannot lose every
+contended slot to a lower-numbered one. The egress also gives every writer
+``rsp_full``, one bit per core, set when the core had no free slot at the
+start of the cycle.
+
+A bank asks for at most one slot a cycle, for the first of these:
+
+1. the write-back waiting at P0, if it holds no slot and did not ask in the
+   cycle before
+2. the pass in P1, if it may need a line and holds no slot
+3. the write-back waiting at P0, if it holds no slot
+4. the pass issued in P0 this cycle, if it may need a line
+
+A grant goes to the pass that asked, in P1 or P2 by then. A request pass
+(new or replay) and ``PASS_SNPDONE`` may need a line. They issue without a
+slot and are not picked while ``rsp_full`` is set for their core. A pass that
+holds no slot in P2 and would write a line is decided ``EVT_RETRY`` with no
+other effect, and the tracker issues it again after eight cycles. A
+write-back issues only with its slot, which the bank holds from the grant
+until the write-back issues. Fills and forwards need none. A pass that holds
+a slot it does not use gives it back in P4. A hit at no load asks for its
+slot in P0 and has it in P1.
 
 Fabric ports
 ------------
@@ -507,6 +552,4 @@ build are these, by the synthesis estimate of the layout:
      - +169 ps
 
 The CRC networks meet only because synthesis rebuilds them as balanced parity
-trees, and the egress reservation of one bank decides the next bank's grant
-in the same cycle, which meets only after buffering. Both are listed in
-``known_issues.rst`` with their RTL fixes.
+trees. This is listed in ``known_issues.rst`` with its RTL fix.

@@ -41,13 +41,6 @@ Targets and tests
      - ``crc_hdr`` and ``crc_dat`` are written bit-serially. Written plainly
        they miss by 7.5 ns. Rewriting them as one XOR per check bit over a
        constant mask table is the RTL fix, and has not been done.
-   * - The response reservations of the four banks are granted in one chain
-       in the egress, so bank 0's P1 hold decides bank 2's P0 issue in the
-       same cycle.
-     - The path is 1,032 ps short under ideal clocks before buffering, and
-       meets by the synthesis estimate only once its high-fanout nets are
-       buffered. Granting reservations a cycle after the request, or giving
-       each bank its own credits, is the RTL fix.
    * - The tracker synthesized alone misses 384 MHz by 282 ps.
      - The lock lookup reads the owner's state through a 64-way multiplexer.
        In the whole design the same path has a full cycle and meets.
@@ -89,9 +82,6 @@ Verification gaps
        binary.
    * - The testbench declares no cover points.
      - Coverage is measured on lines and branches only.
-   * - The core egress reservation has no formal proof.
-     - Its proof did not finish within 15 minutes at full size and was left
-       out of ``make formal``.
    * - The testbench's home model poisons a line lost to a cluster reset when
        its transaction ends even if a PutM wrote the line after the reset.
      - Rule 9 of ``interface.rst`` keeps such a PutM. The model is stricter

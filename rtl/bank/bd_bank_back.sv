@@ -23,6 +23,11 @@ module bd_bank_back
 
   // P2
   set_t p2_set;
+  logic p2_held;
+  slot_t p2_slot;
+  logic p2_no_slot;
+  logic p2_act;
+  bank_evt_t p2_evt;
   logic dec_evt_valid;
   bank_evt_t dec_evt;
   logic dec_dir_we;
@@ -160,11 +165,26 @@ module bd_bank_back
       .wb_not_owner(dec_wb_not_owner)
   );
 
-  assign pipe.lru_touch = pipe.p2_valid && dec_lru_touch;
+  // A pass that would answer its core without a slot is retried and changes
+  // nothing else.
+  assign p2_held = pipe.p2_rsv || pipe.p2_grant;
+  assign p2_slot = pipe.p2_grant ? pipe.p2_grant_slot : pipe.p2_slot;
+  assign p2_no_slot = dec_rsp_write && !p2_held;
+  assign p2_act = pipe.p2_valid && !p2_no_slot;
+
+  always_comb begin
+    p2_evt = dec_evt;
+    if (p2_no_slot) begin
+      p2_evt.kind = EVT_RETRY;
+      p2_evt.msg_type = msg_type_e'({1'b0, pipe.p2_pass.kind});
+    end
+  end
+
+  assign pipe.lru_touch = p2_act && dec_lru_touch;
   assign pipe.lru_way = dec_lru_way;
 
   // directory write, whole set
-  assign p2_dir_wr = pipe.p2_valid && dec_dir_we && !pipe.p2_dead;
+  assign p2_dir_wr = p2_act && dec_dir_we && !pipe.p2_dead;
 
   always_comb begin
     p2_dir_next = pipe.p2_dir;
@@ -175,7 +195,7 @@ module bd_bank_back
   assign pipe.dir_next = p2_dir_next;
 
   // tag write goes out in the next read slot
-  assign p2_tag_wr = pipe.p2_valid && dec_tag_we;
+  assign p2_tag_wr = p2_act && dec_tag_we;
 
   always_comb begin
     p2_tags_next = pipe.p2_tags;
@@ -204,7 +224,7 @@ module bd_bank_back
   assign pipe.tag_wr_tags = tag_wr_tags_q;
 
   // data array access
-  assign p2_data_wr = pipe.p2_valid && dec_data_en && dec_data_we;
+  assign p2_data_wr = p2_act && dec_data_en && dec_data_we;
   assign pipe.data_wr = p2_data_wr;
   assign pipe.data_way = dec_data_way;
 
@@ -212,7 +232,7 @@ module bd_bank_back
       .clk(clk),
       .rst_n(rst_n),
       .cfg(cfg),
-      .req_valid(pipe.p2_valid && dec_data_en),
+      .req_valid(p2_act && dec_data_en),
       .req_write(dec_data_we),
       .req_index({p2_set, dec_data_way}),
       .req_data(pipe.p2_pass.data),
@@ -227,7 +247,7 @@ module bd_bank_back
   );
 
   // write-back buffer claim
-  assign wbb.req = pipe.p2_valid && dec_wbb_req;
+  assign wbb.req = p2_act && dec_wbb_req;
 
   // event out, registered
   always_ff @(posedge clk) begin
@@ -239,7 +259,7 @@ module bd_bank_back
   end
 
   always_ff @(posedge clk) begin
-    if (pipe.p2_valid) evt.evt <= dec_evt;
+    if (pipe.p2_valid) evt.evt <= p2_evt;
   end
 
   always_ff @(posedge clk) begin
@@ -258,18 +278,18 @@ module bd_bank_back
       p3_id_q <= pipe.p2_pass.trk[TXN_ID_W-1:0];
       p3_set_q <= p2_set;
       p3_way_q <= dec_data_way;
-      p3_rsv_q <= pipe.p2_rsv;
-      p3_slot_q <= pipe.p2_slot;
-      p3_rsp_write_q <= dec_rsp_write;
+      p3_rsv_q <= p2_held;
+      p3_slot_q <= p2_slot;
+      p3_rsp_write_q <= dec_rsp_write && !p2_no_slot;
       p3_rsp_op_q <= dec_rsp_op;
       p3_from_pass_q <= dec_from_pass;
       p3_line_poison_q <= dec_line_poison;
-      p3_wbb_write_q <= dec_wbb_write;
+      p3_wbb_write_q <= dec_wbb_write && !p2_no_slot;
       p3_wbb_idx_q <= wbb.idx;
-      p3_fwd_send_q <= dec_fwd_send;
+      p3_fwd_send_q <= dec_fwd_send && !p2_no_slot;
       p3_fwd_dirty_q <= dec_fwd_dirty;
       p3_fwd_q <= pipe.p2_pass.fwd;
-      p3_wb_not_owner_q <= dec_wb_not_owner;
+      p3_wb_not_owner_q <= dec_wb_not_owner && !p2_no_slot;
       p3_pass_data_q <= pipe.p2_pass.data;
       p3_pass_poison_q <= pipe.p2_pass.poison;
     end

@@ -8,10 +8,14 @@ module bd_bank_chk
     input logic sweep_valid,
     input logic [NUM_SRC-1:0] src_valid,
     input logic [NUM_SRC-1:0] src_take,
-    input logic [NUM_SRC-1:0] src_rsv,
     input logic issue,
+    input logic wb_take,
+    input logic wb_held,
+    input logic slot_need_issue,
+    input logic slot_need_full,
     input logic rsv_valid,
-    input logic rsv_grant,
+    input logic p2_no_slot,
+    input logic p3_rsp_write,
     input logic tag_wr_q,
     input logic p1_valid_q,
     input logic p1_hold,
@@ -48,12 +52,18 @@ module bd_bank_chk
   a_take_issue :
   assert property (@(posedge clk) disable iff (!rst_n) (src_take != '0) == issue);
 
-  a_rsv_granted :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (src_take & src_rsv) != '0 |-> rsv_valid && rsv_grant);
+  // response slots
+  a_wb_with_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_take |-> wb_held);
 
-  a_rsv_only_issue :
-  assert property (@(posedge clk) disable iff (!rst_n) rsv_valid && rsv_grant |-> issue);
+  a_need_room :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_need_issue |-> !slot_need_full);
+
+  a_no_slot_no_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) p2_no_slot |=> !p3_rsp_write);
+
+  a_ask_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(rsv_valid));
 
   a_no_take_sweep :
   assert property (@(posedge clk) disable iff (!rst_n) sweep_valid |-> src_take == '0);

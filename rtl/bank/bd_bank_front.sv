@@ -37,14 +37,13 @@ module bd_bank_front
   // P0
   logic p0_open;
   logic [NUM_SRC-1:0] src_valid;
-  logic [NUM_SRC-1:0] src_rsv;
+  logic [NUM_SRC-1:0] src_blocked;
   core_t [NUM_SRC-1:0] src_core;
   pass_t [NUM_SRC-1:0] src_pass;
   logic [NUM_SRC-1:0] src_take;
   logic issue;
   logic [SRC_W-1:0] issue_src;
   pass_t [NUM_PICK-1:0] pass_pad;
-  logic [NUM_PICK-1:0] rsv_pad;
   pass_t p0_pass;
   set_t p0_set;
   pass_t new_pass;
@@ -54,6 +53,7 @@ module bd_bank_front
   pass_t p1_pass_q;
   logic p1_rsv_q;
   slot_t p1_slot_q;
+  logic p1_held;
   logic p1_dead_q;
   tag_set_t p1_tags_q;
   logic p1_tags_ram_q;
@@ -76,6 +76,25 @@ module bd_bank_front
   logic p1_victim_found;
   way_t p1_victim_way;
 
+  // response slots
+  logic wb_slot_valid_q;
+  slot_t wb_slot_q;
+  logic wb_held;
+  slot_t wb_slot;
+  logic wb_first_q;
+  logic ask_p1_q;
+  logic ask_moved_q;
+  logic ask_wb_q;
+  logic ask_p0_q;
+  logic grant_p1;
+  logic grant_wb;
+  logic p1_needs_slot;
+  logic wb_needs_slot;
+  logic p0_needs_slot;
+  logic ask_p1;
+  logic ask_wb;
+  logic ask_p0;
+
   // P2 as seen from here
   set_t p2_set;
   logic dir_wr_en;
@@ -95,14 +114,14 @@ module bd_bank_front
 
   assign src_valid[SRC_POISON] = pipe.poison_valid;
   assign src_valid[SRC_FILL] = fill.valid;
-  assign src_valid[SRC_DONE] = done.valid;
+  assign src_valid[SRC_DONE] = done.valid && !src_blocked[SRC_DONE];
   assign src_valid[SRC_FWD] = fwd.valid;
-  assign src_valid[SRC_WB] = wb.valid;
-  assign src_valid[SRC_REPLAY] = replay.valid;
+  assign src_valid[SRC_WB] = wb.valid && wb_held;
+  assign src_valid[SRC_REPLAY] = replay.valid && !src_blocked[SRC_REPLAY];
   // A poison update wins every pick but that of a request promoted by its
   // guaranteed share, so requests are held back while one waits. This keeps
   // the number of pending updates within the back's four slots.
-  assign src_valid[SRC_NEW] = new_req.valid && !pipe.poison_valid;
+  assign src_valid[SRC_NEW] = new_req.valid && !src_blocked[SRC_NEW] && !pipe.poison_valid;
 
   assign src_pass[SRC_POISON] = pipe.poison_pass;
   assign src_pass[SRC_FILL] = fill.pass;
@@ -112,14 +131,13 @@ module bd_bank_front
   assign src_pass[SRC_REPLAY] = replay.pass;
   assign src_pass[SRC_NEW] = new_pass;
 
-  // passes that may answer a core hold a response line first
+  // passes that may answer a core wait while its response buffer is full
   always_comb begin
-    src_rsv = '0;
-    src_rsv[SRC_DONE] = done.pass.kind == PASS_SNPDONE;
-    src_rsv[SRC_WB] = 1'b1;
-    src_rsv[SRC_REPLAY] = 1'b1;
-    src_rsv[SRC_NEW] = 1'b1;
     for (int s = 0; s < NUM_SRC; s++) src_core[s] = src_pass[s].trk[TRK_W-1-:CORE_W];
+    src_blocked = '0;
+    src_blocked[SRC_DONE] = done.pass.kind == PASS_SNPDONE && rsp.rsp_full[src_core[SRC_DONE]];
+    src_blocked[SRC_REPLAY] = rsp.rsp_full[src_core[SRC_REPLAY]];
+    src_blocked[SRC_NEW] = rsp.rsp_full[src_core[SRC_NEW]];
   end
 
   // P0 arbitration
@@ -133,12 +151,7 @@ module bd_bank_front
       .rst_n(rst_n),
       .open(p0_open),
       .src_valid(src_valid),
-      .src_rsv(src_rsv),
-      .src_core(src_core),
       .src_take(src_take),
-      .rsv_valid(rsp.rsv_valid),
-      .rsv_core(rsp.rsv_core),
-      .rsv_grant(rsp.rsv_grant),
       .issue(issue),
       .issue_src(issue_src)
   );
@@ -153,9 +166,73 @@ module bd_bank_front
 
   // padded to a power of two so the issue index stays inside
   assign pass_pad = ($bits(pass_pad))'(src_pass);
-  assign rsv_pad = NUM_PICK'(src_rsv);
   assign p0_pass = pass_pad[issue_src];
   assign p0_set = addr_set(p0_pass.addr);
+
+  // Slot asks, at most one a cycle. A grant comes back in the next cycle and
+  // goes to the pass that asked, wherever it is by then. A write-back that
+  // waited without asking goes first in the next cycle, so that passes in P1
+  // cannot keep it out for good.
+  assign grant_p1 = rsp.rsv_grant && (ask_p0_q || (ask_p1_q && !ask_moved_q));
+  assign grant_wb = rsp.rsv_grant && ask_wb_q;
+  assign wb_held = wb_slot_valid_q || grant_wb;
+  assign wb_slot = wb_slot_valid_q ? wb_slot_q : rsp.rsv_slot;
+  assign p1_held = p1_rsv_q || grant_p1;
+
+  assign p1_needs_slot = p1_valid_q && (p1_pass_q.kind inside {PASS_REQ, PASS_SNPDONE}) && !p1_held;
+  assign wb_needs_slot = wb.valid && !wb_held;
+  assign p0_needs_slot = issue && (p0_pass.kind inside {PASS_REQ, PASS_SNPDONE});
+
+  always_comb begin
+    ask_p1 = 1'b0;
+    ask_wb = 1'b0;
+    ask_p0 = 1'b0;
+    if (wb_first_q && wb_needs_slot) ask_wb = 1'b1;
+    else if (p1_needs_slot) ask_p1 = 1'b1;
+    else if (wb_needs_slot) ask_wb = 1'b1;
+    else if (p0_needs_slot) ask_p0 = 1'b1;
+  end
+
+  assign rsp.rsv_valid = ask_p1 || ask_wb || ask_p0;
+
+  always_comb begin
+    if (ask_p1) rsp.rsv_core = p1_pass_q.trk[TRK_W-1-:CORE_W];
+    else if (ask_wb) rsp.rsv_core = src_core[SRC_WB];
+    else rsp.rsv_core = p0_pass.trk[TRK_W-1-:CORE_W];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ask_p1_q <= 1'b0;
+      ask_wb_q <= 1'b0;
+      ask_p0_q <= 1'b0;
+      ask_moved_q <= 1'b0;
+      wb_first_q <= 1'b0;
+    end else begin
+      ask_p1_q <= ask_p1;
+      ask_wb_q <= ask_wb;
+      ask_p0_q <= ask_p0;
+      ask_moved_q <= p1_advance;
+      wb_first_q <= wb_needs_slot && !ask_wb;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wb_slot_valid_q <= 1'b0;
+    end else if (src_take[SRC_WB]) begin
+      wb_slot_valid_q <= 1'b0;
+    end else if (grant_wb) begin
+      wb_slot_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (grant_wb) wb_slot_q <= rsp.rsv_slot;
+  end
+
+  assign pipe.p2_grant = rsp.rsv_grant && ask_p1_q && ask_moved_q;
+  assign pipe.p2_grant_slot = rsp.rsv_slot;
 
   // tag and directory arrays
   bd_tag_array u_tags (
@@ -227,14 +304,18 @@ module bd_bank_front
   always_ff @(posedge clk) begin
     if (issue) begin
       p1_pass_q <= p0_pass;
-      p1_rsv_q <= rsv_pad[issue_src];
-      p1_slot_q <= rsp.rsv_slot;
+      p1_rsv_q <= issue_src == SRC_W'(SRC_WB);
+      p1_slot_q <= wb_slot;
       p1_dead_q <= poison_kill_p0;
       p1_tags_ram_q <= !(pipe.tag_wr && p2_set == p0_set);
       p1_tags_q <= pipe.tags_next;
       p1_dir_ram_q <= !(pipe.dir_wr && p2_set == p0_set);
       p1_dir_q <= pipe.dir_next;
     end else if (p1_valid_q) begin
+      if (grant_p1) begin
+        p1_rsv_q  <= 1'b1;
+        p1_slot_q <= rsp.rsv_slot;
+      end
       p1_dead_q <= p1_dead_q || poison_kill_p1;
       p1_tags_ram_q <= 1'b0;
       p1_dir_ram_q <= 1'b0;
@@ -292,8 +373,8 @@ module bd_bank_front
   always_ff @(posedge clk) begin
     if (p1_advance) begin
       pipe.p2_pass <= p1_pass_q;
-      pipe.p2_rsv <= p1_rsv_q;
-      pipe.p2_slot <= p1_slot_q;
+      pipe.p2_rsv <= p1_held;
+      pipe.p2_slot <= grant_p1 ? rsp.rsv_slot : p1_slot_q;
       pipe.p2_dead <= p1_dead_q || poison_kill_p1;
       pipe.p2_tags <= (pipe.tag_wr && p2_set == p1_set) ? pipe.tags_next : p1_tags;
       pipe.p2_dir <= p1_dir;

@@ -10,6 +10,8 @@ interface bd_bank_pipe_if;
   pass_t p2_pass;
   logic p2_rsv;
   logic [RSP_SLOT_W-1:0] p2_slot;
+  logic p2_grant;
+  logic [RSP_SLOT_W-1:0] p2_grant_slot;
   logic p2_dead;
   tag_set_t p2_tags;
   dir_set_t p2_dir;
@@ -62,6 +64,8 @@ interface bd_bank_pipe_if;
       output p2_pass,
       output p2_rsv,
       output p2_slot,
+      output p2_grant,
+      output p2_grant_slot,
       output p2_dead,
       output p2_tags,
       output p2_dir,
@@ -109,6 +113,8 @@ interface bd_bank_pipe_if;
       input p2_pass,
       input p2_rsv,
       input p2_slot,
+      input p2_grant,
+      input p2_grant_slot,
       input p2_dead,
       input p2_tags,
       input p2_dir,

@@ -1,6 +1,7 @@
 // core response buffer: reserve a line, write it, or give the reservation back
 interface bd_rsp_if;
   import bd_pkg::*;
+  core_vec_t rsp_full;
   logic rsv_valid;
   core_t rsv_core;
   logic rsv_grant;
@@ -13,6 +14,7 @@ interface bd_rsp_if;
   core_t cancel_core;
   logic [RSP_SLOT_W-1:0] cancel_slot;
   modport writer(
+      input rsp_full,
       output rsv_valid,
       output rsv_core,
       input rsv_grant,
@@ -26,6 +28,7 @@ interface bd_rsp_if;
       output cancel_slot
   );
   modport egress(
+      output rsp_full,
       input rsv_valid,
       input rsv_core,
       output rsv_grant,

@@ -28,11 +28,21 @@ module bd_core_egress_chk
     input logic [NUM_CORES-1:0] core_snp_ready,
     input logic [NUM_CORES-1:0] core_snp_op,
     input logic [NUM_CORES-1:0][PA_W-1:0] core_snp_addr,
-    input logic [NUM_CORES-1:0][SNP_TAG_W-1:0] core_snp_tag
+    input logic [NUM_CORES-1:0][SNP_TAG_W-1:0] core_snp_tag,
+    input logic [NUM_CORES-1:0] rsp_full,
+    input logic [NUM_CORES-1:0] line_pop,
+    input logic [NUM_CORES-1:0][RSP_SLOT_W-1:0] line_slot
 );
 
   localparam logic [1:0] FREE = 2'd0;
   localparam logic [1:0] RESERVED = 2'd1;
+  localparam logic [1:0] WRITTEN = 2'd2;
+  localparam int RAC = NUM_WRITERS - 1;
+
+  // cover counts, read by the unit test
+  int   bank_slot_hits = 0;
+  int   rac_slot_hits = 0;
+  int   full_asked_hits = 0;
 
   // two writers never claim or fill one slot in a cycle
   logic slot_clash;
@@ -58,11 +68,82 @@ module bd_core_egress_chk
         rsv_grant[w] |-> rsv_valid[w] && (slot_state_q[rsv_core[w]][rsv_slot[w]] == FREE));
     a_write_reserved :
     assert property (@(posedge clk) disable iff (!rst_n)
-        wr_valid[w] |-> slot_state_q[wr_core[w]][wr_slot[w]] == RESERVED);
+        wr_valid[w] |-> slot_state_q[wr_core[w]][wr_slot[w]] == RESERVED ||
+        (w == RAC && rsv_grant[w] && rsv_core[w] == wr_core[w] && rsv_slot[w] == wr_slot[w]));
     a_cancel_reserved :
     assert property (@(posedge clk) disable iff (!rst_n)
         cancel_valid[w] |-> slot_state_q[cancel_core[w]][cancel_slot[w]] == RESERVED);
   end
+
+  // Every slot runs free, reserved, written once, read once and free again,
+  // or free, reserved, given back. A slot is never claimed while it is in use,
+  // so a core never has more lines than its buffer holds.
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_slot_core
+    logic [RSP_LINES-1:0] in_use;
+
+    for (genvar s = 0; s < RSP_LINES; s++) begin : g_use
+      assign in_use[s] = slot_state_q[c][s] != FREE;
+    end
+
+    a_full :
+    assert property (@(posedge clk) disable iff (!rst_n) rsp_full[c] == (&in_use));
+
+    a_leave_written :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        line_pop[c] |-> slot_state_q[c][line_slot[c]] == WRITTEN);
+
+    for (genvar s = 0; s < RSP_LINES; s++) begin : g_slot
+      logic claim;
+      logic write;
+      logic give_back;
+      logic read;
+
+      always_comb begin
+        claim = 1'b0;
+        write = 1'b0;
+        give_back = 1'b0;
+        for (int w = 0; w < NUM_WRITERS; w++) begin
+          claim |= rsv_grant[w] && rsv_core[w] == core_t'(c) && rsv_slot[w] == RSP_SLOT_W'(s);
+          write |= wr_valid[w] && wr_core[w] == core_t'(c) && wr_slot[w] == RSP_SLOT_W'(s);
+          give_back |= cancel_valid[w] && cancel_core[w] == core_t'(c) &&
+              cancel_slot[w] == RSP_SLOT_W'(s);
+        end
+      end
+
+      assign read = line_pop[c] && line_slot[c] == RSP_SLOT_W'(s);
+
+      a_reserved_until_used :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          claim && !write |=> (slot_state_q[c][s] == RESERVED && !claim && !read) until
+          (write || give_back));
+
+      a_written_until_read :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          write |=> (slot_state_q[c][s] == WRITTEN && !claim && !write && !give_back) until_with
+          read);
+
+      a_free_after_read :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          read || give_back |=> slot_state_q[c][s] == FREE);
+
+      if (c == 0 && s == 0) begin : g_cover
+        c_bank_slot :
+        cover property (@(posedge clk) disable iff (!rst_n)
+            claim && !rsv_grant[RAC] ##1 !write [* 1: $] ##1 write ##1 !read [* 1: $] ##1 read)
+          bank_slot_hits++;
+
+        c_rac_same_cycle :
+        cover property (@(posedge clk) disable iff (!rst_n)
+            claim && write && wr_valid[RAC] ##[1:$] read)
+          rac_slot_hits++;
+      end
+    end
+  end
+
+  c_full_asked :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rsp_full[0] && rsv_valid[0] && rsv_core[0] == '0)
+    full_asked_hits++;
 
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
     logic data_op;
@@ -118,11 +199,11 @@ endmodule
 bind bd_core_egress bd_core_egress_chk u_core_egress_chk (
     .clk(clk),
     .rst_n(rst_n),
-    .slot_state_q(slot_state_q),
+    .slot_state_q(u_buffer.slot_state_q),
     .rsv_valid(rsv_valid),
     .rsv_core(rsv_core),
-    .rsv_grant(rsv_grant),
-    .rsv_slot(rsv_slot),
+    .rsv_grant(u_buffer.rsv_grant),
+    .rsv_slot(u_buffer.rsv_slot),
     .wr_valid(wr_valid),
     .wr_core(wr_core),
     .wr_slot(wr_slot),
@@ -141,5 +222,8 @@ bind bd_core_egress bd_core_egress_chk u_core_egress_chk (
     .core_snp_ready(core_snp_ready),
     .core_snp_op(core_snp_op),
     .core_snp_addr(core_snp_addr),
-    .core_snp_tag(core_snp_tag)
+    .core_snp_tag(core_snp_tag),
+    .rsp_full(rsp_full),
+    .line_pop(line_pop),
+    .line_slot(line_slot)
 );

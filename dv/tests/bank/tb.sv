@@ -63,18 +63,19 @@ module tb;
 
   typedef struct {
     pass_t pass;
-    bit rsv;
-    logic [RSP_SLOT_W-1:0] slot;
     int cyc;
   } accepted_t;
 
+  // what P4 of a decoded pass does with the core's response buffer
   typedef struct {
     bit write;
+    bit may_cancel;
+    bit must_cancel;
     core_t core;
-    logic [RSP_SLOT_W-1:0] slot;
     rsp_line_t line;
     bit data_known;
     int accept_cyc;
+    int due;
   } exp_rsp_t;
 
   typedef struct {
@@ -103,6 +104,7 @@ module tb;
   int fwdr_count[8];
   int rsp_count;
   int cancel_count;
+  int slot_retries;
 
   // source queues
   pass_t src_q[NUM_SRC][$];
@@ -198,23 +200,17 @@ module tb;
   end
 
   // ------------------------------------------------------------------
-  // response buffer model: four slots a core, 0 free, 1 reserved, 2 full
+  // response buffer model: four slots a core, 0 free, 1 reserved, 2 full.
+  // An ask is answered in the next cycle from the slots free at the start of
+  // the cycle, and a blocked core counts as full.
   int slot_state[NUM_CORES][RSP_LINES];
   int slot_drain[NUM_CORES][RSP_LINES];
   logic [NUM_CORES-1:0] core_block;
-  logic [NUM_CORES-1:0][RSP_LINES-1:0] slot_free_vis;
-  logic [NUM_CORES-1:0] core_block_vis;
-
-  always_comb begin
-    rsp_if.rsv_grant = 1'b0;
-    rsp_if.rsv_slot  = '0;
-    for (int k = RSP_LINES - 1; k >= 0; k--) begin
-      if (slot_free_vis[rsp_if.rsv_core][k]) begin
-        rsp_if.rsv_grant = rsp_if.rsv_valid && !core_block_vis[rsp_if.rsv_core];
-        rsp_if.rsv_slot  = RSP_SLOT_W'(k);
-      end
-    end
-  end
+  // last cycle in which a core had no slot to give, and in which a
+  // write-back waited at P0
+  int short_cyc[NUM_CORES];
+  logic [NUM_CORES-1:0] full_vis;
+  int wb_wait_cyc;
 
   // write-back buffer model
   int wbb_state[NUM_WBB];
@@ -439,8 +435,8 @@ module tb;
       end
       EVT_RETRY: begin
         n = p;
-        if (p.kind != PASS_EVICT) n.replay = 1;
-        schedule(8, (p.kind == PASS_EVICT) ? ACT_SEND_DONE : ACT_SEND_REPLAY, n, 0);
+        if (p.kind == PASS_REQ) n.replay = 1;
+        schedule(8, (p.kind == PASS_REQ) ? ACT_SEND_REPLAY : ACT_SEND_DONE, n, 0);
       end
       EVT_WB_DONE: wb_busy[p.trk[TRK_W-1-:CORE_W]] = 0;
       EVT_FWD_RESULT: begin
@@ -527,20 +523,34 @@ module tb;
       if (taken >= 0) begin
         accepted_t a;
         a.pass = src_q[taken].pop_front();
-        a.rsv  = rsp_if.rsv_valid && rsp_if.rsv_grant;
-        a.slot = rsp_if.rsv_slot;
         a.cyc  = cycle;
-        if (a.rsv) begin
-          if (rsp_if.rsv_core != a.pass.trk[TRK_W-1-:CORE_W])
-            fail("reservation made for another core");
-          if (slot_state[rsp_if.rsv_core][a.slot] != 0) fail("reservation of a used slot");
-          slot_state[rsp_if.rsv_core][a.slot] = 1;
-        end
+        if (a.pass.kind inside {PASS_REQ, PASS_SNPDONE} && full_vis[a.pass.trk[TRK_W-1-:CORE_W]])
+          fail("pass issued for a core with no free response line");
         accepted.push_back(a);
-      end else if (rsp_if.rsv_valid && rsp_if.rsv_grant) begin
-        fail("reservation granted without a pass");
       end
+      if (wb_if.valid && !wb_if.ready) wb_wait_cyc = cycle;
       if (p0_blocked()) hold_cycles++;
+
+      // slot asks, answered in the next cycle
+      begin
+        bit granted;
+        int k_free;
+        granted = 0;
+        k_free  = -1;
+        if (rsp_if.rsv_valid && !core_block[rsp_if.rsv_core]) begin
+          for (int k = RSP_LINES - 1; k >= 0; k--)
+          if (slot_state[rsp_if.rsv_core][k] == 0) k_free = k;
+        end
+        if (k_free >= 0) begin
+          granted = 1;
+          slot_state[rsp_if.rsv_core][k_free] = 1;
+        end else if (rsp_if.rsv_valid) begin
+          short_cyc[rsp_if.rsv_core] = cycle;
+        end
+        rsp_if.rsv_grant <= granted;
+        rsp_if.rsv_slot  <= RSP_SLOT_W'(k_free < 0 ? 0 : k_free);
+      end
+      for (int c = 0; c < NUM_CORES; c++) if (full_vis[c]) short_cyc[c] = cycle;
 
       // write-back buffer claims
       if (wbb_if.req) begin
@@ -564,7 +574,23 @@ module tb;
           lk = look_addr(p.addr);
           claim = '{0, '0};
           if (p.kind == PASS_EVICT && wbb_claims.size() > 0) claim = wbb_claims[0];
-          model.decode(p, lk, claim.gnt, claim.idx, o);
+          if (got.kind == EVT_RETRY && p.kind inside {PASS_REQ, PASS_SNPDONE}) begin
+            bank_ref saved;
+            saved = new model;
+            model.decode(p, lk, claim.gnt, claim.idx, o);
+            if (o.evt.kind != EVT_RETRY && o.rsp_write) begin
+              // the pass found no slot by P2, which is allowed only after its
+              // core ran short or a write-back took the bank's ask
+              if (short_cyc[p.trk[TRK_W-1-:CORE_W]] < a.cyc && wb_wait_cyc < a.cyc)
+                fail($sformatf("retry for want of a slot, core %0d never short",
+                               p.trk[TRK_W-1-:CORE_W]));
+              model = saved;
+              o = slot_retry(p);
+              slot_retries++;
+            end
+          end else begin
+            model.decode(p, lk, claim.gnt, claim.idx, o);
+          end
           if (o.wbb_req) begin
             if (wbb_claims.size() == 0) fail("no write-back buffer claim");
             else void'(wbb_claims.pop_front());
@@ -578,17 +604,15 @@ module tb;
               compare_dir(w, o.set, o.dir, p.kind.name());
             end
           end
-          if (a.rsv) begin
-            er.write = o.rsp_write;
-            er.core = p.trk[TRK_W-1-:CORE_W];
-            er.slot = a.slot;
-            er.line = o.rsp;
-            er.data_known = o.rsp_data_known;
-            er.accept_cyc = a.cyc;
-            exp_rsp.push_back(er);
-          end else if (o.rsv) begin
-            fail("pass that answers a core went without a reservation");
-          end
+          er.write = o.rsp_write;
+          er.may_cancel = !o.rsp_write && p.kind inside {PASS_REQ, PASS_SNPDONE, PASS_WB};
+          er.must_cancel = !o.rsp_write && p.kind == PASS_WB;
+          er.core = p.trk[TRK_W-1-:CORE_W];
+          er.line = o.rsp;
+          er.data_known = o.rsp_data_known;
+          er.accept_cyc = a.cyc;
+          er.due = cycle + 1;
+          exp_rsp.push_back(er);
           if (o.wbb_write) exp_wbb.push_back(o);
           if (o.fwd_send) exp_fwd.push_back(o);
           if (o.err) exp_err.push_back(o);
@@ -611,17 +635,17 @@ module tb;
         dir_writes.push_back(w);
       end
 
-      // P4 outputs against expectations
-      if (rsp_if.wr_valid || rsp_if.cancel_valid) begin
-        if (exp_rsp.size() == 0) begin
-          fail("response line not expected");
-        end else begin
-          er = exp_rsp.pop_front();
-          if (rsp_if.wr_valid != er.write) fail($sformatf("write/cancel mismatch %p", er));
+      // P4 outputs against expectations, one cycle after the event
+      if (exp_rsp.size() != 0 && exp_rsp[0].due == cycle) begin
+        er = exp_rsp.pop_front();
+        if (rsp_if.wr_valid != er.write) fail($sformatf("response write %b, expected %p", rsp_if.wr_valid, er));
+        if (rsp_if.cancel_valid && !er.may_cancel) fail("slot given back by a pass that needs none");
+        if (!rsp_if.cancel_valid && er.must_cancel) fail("write-back kept its slot");
+        if (rsp_if.wr_valid || rsp_if.cancel_valid) begin
           if (rsp_if.wr_valid) begin
             rsp_count++;
-            if (rsp_if.wr_core != er.core || rsp_if.wr_slot != er.slot)
-              fail("response core or slot");
+            if (rsp_if.wr_core != er.core || slot_state[er.core][rsp_if.wr_slot] != 1)
+              fail("response core or slot not reserved");
             if (rsp_if.wr_line.op != er.line.op || rsp_if.wr_line.id != er.line.id ||
                 rsp_if.wr_line.addr != er.line.addr)
               fail($sformatf("response header got %p expected %p", rsp_if.wr_line, er.line));
@@ -633,15 +657,17 @@ module tb;
             end
             rsp_log.push_back(rsp_if.wr_line);
             rsp_cyc_log.push_back(cycle - er.accept_cyc);
-            slot_state[er.core][er.slot] = 2;
-            slot_drain[er.core][er.slot] = cycle + $urandom_range(6, 2);
+            slot_state[er.core][rsp_if.wr_slot] = 2;
+            slot_drain[er.core][rsp_if.wr_slot] = cycle + $urandom_range(6, 2);
           end else begin
             cancel_count++;
-            if (rsp_if.cancel_core != er.core || rsp_if.cancel_slot != er.slot)
-              fail("cancel core or slot");
-            slot_state[er.core][er.slot] = 0;
+            if (rsp_if.cancel_core != er.core || slot_state[er.core][rsp_if.cancel_slot] != 1)
+              fail("cancel core or slot not reserved");
+            slot_state[er.core][rsp_if.cancel_slot] = 0;
           end
         end
+      end else if (rsp_if.wr_valid || rsp_if.cancel_valid) begin
+        fail("response line or cancel with no pass in P4");
       end
 
       if (wbb_if.wr_valid) begin
@@ -719,9 +745,13 @@ module tb;
       pool_vis[i] <= (i < pool_used) ? pool_addr[i] : '1;
       look_vis[i] <= (i < pool_used) ? look_of(i) : '0;
     end
-    for (int c = 0; c < NUM_CORES; c++)
-    for (int k = 0; k < RSP_LINES; k++) slot_free_vis[c][k] <= slot_state[c][k] == 0;
-    core_block_vis <= core_block;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      bit any_free;
+      any_free = 0;
+      for (int k = 0; k < RSP_LINES; k++) any_free |= slot_state[c][k] == 0;
+      rsp_if.rsp_full[c] <= !any_free || core_block[c] || !rst_n;
+      full_vis[c] <= !any_free || core_block[c] || !rst_n;
+    end
     for (int k = 0; k < NUM_SETS; k++) begin
       trk_ways_vis[k] <= trk_ways[k];
       fwd_ways_vis[k] <= fwd_ways[k];
@@ -729,6 +759,16 @@ module tb;
     for (int k = 0; k < NUM_WBB; k++) wbb_free_vis[k] <= wbb_state[k] == 0;
     wbb_full_vis <= wbb_full;
   end
+
+  function automatic outcome_t slot_retry(pass_t p);
+    outcome_t r;
+    r.evt = '0;
+    r.evt.kind = EVT_RETRY;
+    r.evt.trk = p.trk;
+    r.evt.msg_type = msg_type_e'({1'b0, p.kind});
+    r.evt_valid = 1;
+    return r;
+  endfunction
 
   function automatic bit p0_blocked();
     return dut.u_front.p1_hold;
@@ -1592,6 +1632,12 @@ module tb;
     hold_cycles = 0;
     rsp_count = 0;
     cancel_count = 0;
+    slot_retries = 0;
+    wb_wait_cyc = -1;
+    for (int c = 0; c < NUM_CORES; c++) short_cyc[c] = -1;
+    rsp_if.rsv_grant = 1'b0;
+    rsp_if.rsv_slot = '0;
+    rsp_if.rsp_full = '1;
     for (int c = 0; c < NUM_CORES; c++) for (int k = 0; k < RSP_LINES; k++) slot_state[c][k] = 0;
     for (int k = 0; k < NUM_WBB; k++) wbb_state[k] = 0;
     for (int k = 0; k < NUM_SETS; k++) begin
@@ -1663,8 +1709,11 @@ module tb;
     $display("forward results: not held %0d wait %0d recall %0d data %0d wbb %0d illegal %0d",
              fwdr_count[FWDR_NOT_HELD], fwdr_count[FWDR_WAIT], fwdr_count[FWDR_RECALL],
              fwdr_count[FWDR_DATA], fwdr_count[FWDR_WBB], fwdr_count[FWDR_ILLEGAL]);
-    $display("response lines %0d, cancels %0d, hold cycles %0d", rsp_count, cancel_count,
-             hold_cycles);
+    for (int c = 0; c < NUM_CORES; c++)
+    for (int k = 0; k < RSP_LINES; k++)
+    if (slot_state[c][k] == 1) fail($sformatf("slot %0d of core %0d still reserved", k, c));
+    $display("response lines %0d, cancels %0d, retries for a slot %0d, hold cycles %0d",
+             rsp_count, cancel_count, slot_retries, hold_cycles);
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
     $display("PASS");
     $finish;

@@ -6,6 +6,7 @@ rtl/common/bd_fifo.sv
 rtl/common/bd_fifo_chk.sv
 rtl/common/bd_rr_arb.sv
 rtl/common/bd_rr_arb_chk.sv
+rtl/io/bd_rsp_buffer.sv
 rtl/io/bd_core_egress.sv
 rtl/io/bd_core_egress_chk.sv
 dv/tests/io_core_egress/tb.sv

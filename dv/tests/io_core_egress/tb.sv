@@ -26,6 +26,8 @@ module tb;
 
   always #5 clk = ~clk;
 
+  localparam int RAC = NUM_BANKS;
+
   bd_rsp_if rsp_wr[NUM_WRITERS] ();
   bd_snp_if snp_trk[NUM_CORES] ();
   bd_snp_if snp_fwd[NUM_CORES] ();
@@ -34,6 +36,7 @@ module tb;
   logic [NUM_WRITERS-1:0] rsv_valid;
   core_t rsv_core[NUM_WRITERS];
   logic [NUM_WRITERS-1:0] rsv_grant;
+  logic [NUM_CORES-1:0] full_seen[NUM_WRITERS];
   logic [RSP_SLOT_W-1:0] rsv_slot[NUM_WRITERS];
   logic [NUM_WRITERS-1:0] wr_valid;
   core_t wr_core[NUM_WRITERS];
@@ -47,6 +50,7 @@ module tb;
     assign rsp_wr[w].rsv_valid = rsv_valid[w];
     assign rsp_wr[w].rsv_core = rsv_core[w];
     assign rsv_grant[w] = rsp_wr[w].rsv_grant;
+    assign full_seen[w] = rsp_wr[w].rsp_full;
     assign rsv_slot[w] = rsp_wr[w].rsv_slot;
     assign rsp_wr[w].wr_valid = wr_valid[w];
     assign rsp_wr[w].wr_core = wr_core[w];
@@ -120,7 +124,14 @@ module tb;
   int snoops_out;
   int full_refusals;
   int five_way;
+  int rotated;
+  int same_cycle;
   int mode;
+  // bank grants decided in one cycle and seen by the banks in the next
+  logic [NUM_BANKS-1:0] bank_grant_due;
+  int bank_slot_due[NUM_BANKS];
+  int turn[NUM_CORES];
+  core_t rsv_core_due[NUM_BANKS];
   logic traffic_on;
   int hot_core;
 
@@ -162,45 +173,93 @@ module tb;
 
     @(negedge clk);
 
-    // reservations: granted while slots remain after lower writers
+    // the RAC is served from the free slots in the same cycle, the banks
+    // after it in rotating order per core, and see their grants a cycle later
     for (int c = 0; c < NUM_CORES; c++) begin
       free_left[c]  = free_slots(c);
       free_start[c] = free_left[c];
       reqs_core[c]  = 0;
+      for (int w = 0; w < NUM_WRITERS; w++)
+      if (full_seen[w][c] !== (free_start[c] == 0))
+        $fatal(
+            1,
+            "writer %0d sees core %0d full %b with %0d slots free",
+            w,
+            c,
+            full_seen[w][c],
+            free_start[c]
+        );
+    end
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (rsv_grant[b] !== bank_grant_due[b] ||
+          (bank_grant_due[b] && int'(rsv_slot[b]) != bank_slot_due[b]))
+        $fatal(
+            1,
+            "bank %0d: grant %b slot %0d, expected %b slot %0d",
+            b,
+            rsv_grant[b],
+            rsv_slot[b],
+            bank_grant_due[b],
+            bank_slot_due[b]
+        );
+      if (bank_grant_due[b]) claims[b].push_back('{int'(rsv_core_due[b]), bank_slot_due[b], 0});
     end
     taken = '0;
     release_slot = '0;
-    for (int w = 0; w < NUM_WRITERS; w++) begin
-      if (rsv_valid[w]) begin
-        int c;
-        c = int'(rsv_core[w]);
-        reqs_core[c]++;
-        if (rsv_grant[w] !== (free_left[c] > 0))
-          $fatal(
-              1,
-              "writer %0d core %0d: grant %b with %0d slots left",
-              w,
-              c,
-              rsv_grant[w],
-              free_left[c]
-          );
-        if (rsv_grant[w]) begin
-          int s;
-          s = int'(rsv_slot[w]);
-          if (slot_state[c][s] != S_FREE || taken[c][s])
-            $fatal(1, "writer %0d given slot %0d of core %0d that is not free", w, s, c);
-          taken[c][s] = 1'b1;
-          free_left[c]--;
-          slot_state[c][s] = S_RESERVED;
-          claims[w].push_back('{c, s, 0});
-          grants++;
-        end else begin
-          refusals++;
-          if (free_start[c] == 0) full_refusals++;
-        end
-      end else if (rsv_grant[w]) begin
-        $fatal(1, "writer %0d granted without asking", w);
+    if (rsv_valid[RAC]) begin
+      int c;
+      c = int'(rsv_core[RAC]);
+      reqs_core[c]++;
+      if (rsv_grant[RAC] !== (free_left[c] > 0))
+        $fatal(1, "RAC core %0d: grant %b with %0d slots free", c, rsv_grant[RAC], free_left[c]);
+      if (rsv_grant[RAC]) begin
+        int s;
+        s = int'(rsv_slot[RAC]);
+        if (slot_state[c][s] != S_FREE) $fatal(1, "RAC given slot %0d of core %0d, not free", s, c);
+        taken[c][s] = 1'b1;
+        free_left[c]--;
+        slot_state[c][s] = S_RESERVED;
+        if (wr_valid[RAC] && int'(wr_core[RAC]) == c && int'(wr_slot[RAC]) == s) same_cycle++;
+        else claims[RAC].push_back('{c, s, 0});
+        grants++;
+      end else begin
+        refusals++;
+        if (free_start[c] == 0) full_refusals++;
       end
+    end else if (rsv_grant[RAC]) begin
+      $fatal(1, "RAC granted without asking");
+    end
+    bank_grant_due = '0;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      int served;
+      int last;
+      served = 0;
+      last   = -1;
+      for (int k = 0; k < NUM_BANKS; k++) begin
+        int b;
+        b = (turn[c] + k) % NUM_BANKS;
+        if (rsv_valid[b] && int'(rsv_core[b]) == c) begin
+          reqs_core[c]++;
+          if (free_left[c] > 0) begin
+            // lowest free slot left after the writers served before
+            for (int s = RSP_LINES - 1; s >= 0; s--)
+            if (slot_state[c][s] == S_FREE && !taken[c][s]) bank_slot_due[b] = s;
+            taken[c][bank_slot_due[b]] = 1'b1;
+            slot_state[c][bank_slot_due[b]] = S_RESERVED;
+            free_left[c]--;
+            bank_grant_due[b] = 1'b1;
+            rsv_core_due[b]   = rsv_core[b];
+            grants++;
+            served++;
+            if (k != 0) rotated++;
+            last = b;
+          end else begin
+            refusals++;
+            if (free_start[c] == 0) full_refusals++;
+          end
+        end
+      end
+      if (last >= 0) turn[c] = (last + 1) % NUM_BANKS;
     end
     for (int c = 0; c < NUM_CORES; c++) begin
       if (reqs_core[c] == NUM_WRITERS) five_way++;
@@ -322,6 +381,17 @@ module tb;
           1: rsv_core[w] = core_t'(hot_core);
           default: rsv_core[w] = core_t'($urandom_range(0, NUM_CORES - 1));
         endcase
+        // the RAC may write the slot it is granted in the same cycle
+        if (w == RAC && !wr_valid[w] && !cancel_valid[w] && $urandom_range(0, 1) == 0) begin
+          for (int s = RSP_LINES - 1; s >= 0; s--) begin
+            if (slot_state[rsv_core[w]][s] == S_FREE) begin
+              wr_valid[w] = 1'b1;
+              wr_core[w]  = rsv_core[w];
+              wr_slot[w]  = RSP_SLOT_W'(s);
+            end
+          end
+          wr_line[w] = random_line();
+        end
       end
     end
   endtask
@@ -363,12 +433,15 @@ module tb;
       for (int src = 0; src < 2; src++) snp_expect[src][c].delete();
     end
     for (int w = 0; w < NUM_WRITERS; w++) claims[w].delete();
+    bank_grant_due = '0;
+    for (int c = 0; c < NUM_CORES; c++) turn[c] = 0;
     repeat (cycles) @(posedge clk);
     #1;
     rst_n = 1'b1;
   endtask
 
-  // five writers on one core in one cycle: four get the four slots
+  // five writers on one core in one cycle: the RAC and the first three banks
+  // get the four slots, the banks a cycle later
   task automatic five_writers(input int core);
     for (int w = 0; w < NUM_WRITERS; w++) begin
       rsv_valid[w] = 1'b1;
@@ -377,10 +450,17 @@ module tb;
       cancel_valid[w] = 1'b0;
     end
     @(negedge clk);
-    for (int w = 0; w < NUM_WRITERS; w++) begin
-      if (rsv_grant[w] !== (w < RSP_LINES))
-        $fatal(1, "five-way: writer %0d grant %b", w, rsv_grant[w]);
+    if (rsv_grant[RAC] !== 1'b1) $fatal(1, "five-way: RAC not granted in its cycle");
+    if (rsv_grant[NUM_BANKS-1:0] !== '0) $fatal(1, "five-way: bank granted in the asking cycle");
+    @(posedge clk);
+    #1;
+    rsv_valid = '0;
+    @(negedge clk);
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (rsv_grant[b] !== (b < RSP_LINES - 1))
+        $fatal(1, "five-way: bank %0d grant %b", b, rsv_grant[b]);
     end
+    if (full_seen[0][core] !== 1'b1) $fatal(1, "five-way: core not full");
   endtask
 
   // a line written to an idle buffer is on the port the next cycle
@@ -389,18 +469,18 @@ module tb;
     logic [RSP_SLOT_W-1:0] slot;
     l = random_line();
     rsv_valid = '0;
-    rsv_valid[2] = 1'b1;
-    rsv_core[2] = 3'd6;
+    rsv_valid[RAC] = 1'b1;
+    rsv_core[RAC] = 3'd6;
     @(negedge clk);
-    if (!rsv_grant[2]) $fatal(1, "no grant on an idle buffer");
-    slot = rsv_slot[2];
+    if (!rsv_grant[RAC]) $fatal(1, "no grant on an idle buffer");
+    slot = rsv_slot[RAC];
     @(posedge clk);
     #1;
-    rsv_valid   = '0;
-    wr_valid[2] = 1'b1;
-    wr_core[2]  = 3'd6;
-    wr_slot[2]  = slot;
-    wr_line[2]  = l;
+    rsv_valid = '0;
+    wr_valid[RAC] = 1'b1;
+    wr_core[RAC] = 3'd6;
+    wr_slot[RAC] = slot;
+    wr_line[RAC] = l;
     @(posedge clk);
     #1;
     wr_valid = '0;
@@ -418,6 +498,8 @@ module tb;
     snoops_out = 0;
     full_refusals = 0;
     five_way = 0;
+    rotated = 0;
+    same_cycle = 0;
     mode = 0;
     hot_core = 0;
     traffic_on = 1'b0;
@@ -456,17 +538,30 @@ module tb;
       for (int src = 0; src < 2; src++)
       if (snp_expect[src][c].size() != 0) $fatal(1, "core %0d snoops stuck", c);
     end
-    if (full_refusals == 0 || cancels == 0 || five_way == 0)
+    if (dut.u_core_egress_chk.bank_slot_hits == 0 || dut.u_core_egress_chk.rac_slot_hits == 0 ||
+        dut.u_core_egress_chk.full_asked_hits == 0)
       $fatal(
           1,
-          "corner not reached: full %0d cancels %0d five-way %0d",
+          "checker cover not reached: %0d %0d %0d",
+          dut.u_core_egress_chk.bank_slot_hits,
+          dut.u_core_egress_chk.rac_slot_hits,
+          dut.u_core_egress_chk.full_asked_hits
+      );
+    if (full_refusals == 0 || cancels == 0 || five_way == 0 || rotated == 0 || same_cycle == 0)
+      $fatal(
+          1,
+          "corner not reached: full %0d cancels %0d five-way %0d rotated %0d same cycle %0d",
           full_refusals,
           cancels,
-          five_way
+          five_way,
+          rotated,
+          same_cycle
       );
     $display(
-        "PASS io_core_egress: %0d lines, %0d beats, %0d grants, %0d refusals, %0d cancels, %0d snoops",
-        lines_out, beats_out, grants, refusals, cancels, snoops_out);
+        "PASS io_core_egress: %0d lines, %0d beats, %0d grants, %0d refusals, %0d cancels, %0d snoops, covers %0d %0d %0d",
+        lines_out, beats_out, grants, refusals, cancels, snoops_out,
+        dut.u_core_egress_chk.bank_slot_hits, dut.u_core_egress_chk.rac_slot_hits,
+        dut.u_core_egress_chk.full_asked_hits);
     $finish;
   end
 

@@ -83,10 +83,25 @@ Properties
      - unbounded
      - pass
      - 20 s
+   * - ``bd_rsp_buffer`` (the core egress slots and reservations), 2 cores,
+       2-bit lines, with 2 banks and 2 lines, 4 banks and 2 lines, and 2
+       banks and 4 lines a core
+     - A grant answers an ask (the RAC's in its cycle, a bank's of the cycle
+       before) and names a slot that is free, and no two writers are given
+       one slot, so a core never holds more lines than its buffer.
+       ``rsp_full`` is set exactly when no slot of the core is left. Every
+       written slot stays written until it is read, is read exactly once,
+       in the order of writing, with the line that was written, and is free
+       after the read.
+     - abc pdr
+     - unbounded
+     - pass
+     - 5 s, 12 s, 67 s
 
 Times are the wall-clock times that ``make formal`` printed on the project
-machine. The cover tasks take 1 s each, except 7 s for ``bd_fwd_window``. The
-whole target takes about 1.5 minutes.
+machine. The cover tasks take 1 s each, except 7 s for ``bd_fwd_window`` and
+5 s for ``bd_rsp_buffer``. The ``bd_rsp_buffer`` tasks were timed on a
+loaded machine, on which the whole target took 5.3 minutes.
 
 Environment assumptions
 -----------------------
@@ -99,6 +114,14 @@ The watched number is a free input held constant after reset.
 ``bd_err_log`` counts reports by ``syndrome_class`` of ``bd_pkg``, and the
 wrapper computes the expected class counts, the logged record (lowest
 reporting source) and the overflow count from the ports.
+
+``bd_rsp_buffer`` is proved for writers that keep to the reservation
+protocol: a writer writes or gives back only a slot it was granted and has
+not yet used, and only the RAC writes a slot in the cycle of its grant. The
+wrapper keeps the state, owner, line and age rank of every slot from the
+ports alone. Its cover task reaches a full core asked for by a bank, the
+older of two written lines leaving, and a RAC write in the cycle of its
+grant, all within 5 cycles of reset.
 
 Simulation
 ----------
@@ -125,14 +148,17 @@ and disable themselves while ``rst_n`` is not 1.
    * - ``formal_sva_regs``
      - ``bd_err_log_sva``
      - the ``regs`` unit testbench, which needs ``dv/tests/regs/regs_dpi.c``
+   * - ``io_core_egress``
+     - ``bd_core_egress_chk``
+     - the ``io_core_egress`` unit testbench, which also fails unless the
+       checker's covers of a bank's slot reserved, written and read, a RAC
+       write in the cycle of its grant, and a full core asked for were each
+       reached
 
 Not covered
 -----------
 
-The core egress reservation (one writer per slot, lines of a core leaving in
-the order written, the two beats of a data line back to back) was written as
-a wrapper with a reference model of the slots. Its proof was not decided in
-the time available at full size, with either k-induction or ``abc pdr``, so
-it is not part of ``make formal``. The tracker's pending-snoop vector and
+The two beats of a data line leaving back to back are checked in simulation
+only (``bd_core_egress_chk``). The tracker's pending-snoop vector and
 line lock depend on all 64 entries and the bank protocol, and were not
 isolated.

@@ -543,13 +543,13 @@ build are these, by the synthesis estimate of the layout:
 
    * - Path
      - Slack
-   * - tracker entry state to the bank's P2 victim address (lock lookup,
-       victim choice and tag select in P1)
-     - +19 ps
+   * - a bank's registered event to the REQ port (the RAC's miss offer and
+       the fabric-out CRC)
+     - +31 ps
    * - fabric RSP input to the fabric-in syndrome register (CRC and checks)
-     - +85 ps
-   * - ``rst_n`` to ``apb_prdata`` and ``core_req_ready``
-     - +169 ps
+     - +42 ps
+   * - ``rst_n`` to a tracker entry's state
+     - +53 ps
 
 The CRC networks meet only because synthesis rebuilds them as balanced parity
 trees. This is listed in ``known_issues.rst`` with its RTL fix.

@@ -135,11 +135,11 @@ class ends near zero slack.
      - Macros
      - Slack (ps)
    * - full, 1 MiB
-     - 829,473
-     - 120,839
-     - 555,950
+     - 844,446
+     - 121,874
+     - 558,867
      - 192
-     - +19
+     - +31
    * - reduced, 256 KiB
      - 786,294
      - 109,721
@@ -147,11 +147,17 @@ class ends near zero slack.
      - 104
      - +34
    * - ``bd_bank``
-     - 42,908
-     - 8,444
-     - 114,295
+     - 43,057
+     - 8,580
+     - 114,359
      - 40
      - +6
+   * - ``bd_core_egress``
+     - 106,160
+     - 19,748
+     - 15,789
+     - 0
+     - +13
    * - ``bd_tracker``
      - 268,797
      - 17,739
@@ -213,35 +219,29 @@ launching register or port and the end.
      - End
      - Slack (ps)
      - Depth
-   * - ``u_tracker.g_entry[14].u_entry.q[51]``
-     - ``g_bank[1].u_bank.p2_victim_addr_q[24]``
-     - +19
-     - 44
-   * - ``fab_rsp_in_msg[111]``
-     - ``u_fab_in.rsp_syndrome_q[2]``
-     - +85
-     - 37
-   * - ``cluster_id[2]``
-     - ``u_fab_out.u_rsp_buf.mem[0][30]``
-     - +161
-     - 12
+   * - ``g_bank[2].u_bank.u_back.evt.evt[98]``
+     - ``fab_req_out_msg[21]``
+     - +31
+     - 31
+   * - ``fab_rsp_in_msg[120]``
+     - ``u_fab_in.rsp_syndrome_q[1]``
+     - +42
+     - 35
    * - ``rst_n``
-     - ``apb_prdata[0]``
-     - +169
-     - 10
-   * - ``rst_n``
-     - ``core_req_ready[2]``
-     - +200
-     - 7
-   * - ``u_egress.slot_state_q[58]``
-     - ``core_rsp_data[1854]``
-     - +521
-     - 14
+     - ``u_tracker.g_entry[34].u_entry.q[10]``
+     - +53
+     - 47
+   * - ``g_bank[0].u_bank.u_front.p1_pass_q[565]``
+     - ``g_bank[0].u_bank.u_front.pipe.p2_trk_mergeable``
+     - +54
+     - 40
+   * - ``u_tracker.g_release[0].u_release.b_index_q[2]``
+     - ``u_tracker.g_release[0].u_release.b_addr_q[26]``
+     - +74
+     - 53
 
-The first path runs from a tracker entry's lock fields through the P1 lookup
-(address compare of all 64 entries and the ways that locks hold), victim
-choice and the 16-way tag multiplexer into the P2 victim address. The
-reduced build has the same worst path (+34 ps, depth 38).
+The first path runs from a bank's registered event through the RAC's miss
+offer and the CRC of the fabric out into the REQ port.
 
 Paths that miss 384 MHz
 -----------------------
@@ -269,18 +269,14 @@ miss it in other runs and need an RTL change.
        parallel with the address compare and pick them with the one-hot
        first match, instead of encoding the owner's index and reading
        ``entries[owner]`` through a 64-way multiplexer.
-   * - ``g_bank[0].u_bank.p2_pass_q[561]`` to ``g_bank[2].u_bank.p1_dir_q``,
-       timed under ideal clocks before buffering
-     - 1,032 ps, depth 35
-     - Bank 0's P1 hold (the set compare against P2) opens its P0, whose
-       reservation request passes the egress arbiter, which serves
-       lower-numbered writers first in the same cycle, to the grant of bank 2
-       and its P0 issue. Grant reservations a cycle after the request, or give
-       each bank reservation credits of its own, so that no bank's P0 waits on
-       another bank's pipeline.
 
-The last path meets by the estimate only once its nets of 46 and 109 loads
-are buffered, so it is the first to watch in a layout of the whole top.
+Under ideal clocks before buffering, the worst path of the full build runs
+from the fabric-in DAT header register through the RAC's direct-path checks
+to its serve list (605 ps short), and the RAC's reservation in the same
+cycle reaches the egress slot states and turn pointers 442 ps short. Both
+meet by the estimate. No bank's P0 issue depends on another bank's pipeline
+in the same cycle, and no path between two banks is among the 200 worst
+endpoints (``build/syn/full/ends.txt``).
 
 In the whole top the tracker lookup runs from a bank's P1 register to its P2
 register with the whole cycle, and meets. Alone, the tracker has only the

@@ -52,13 +52,6 @@ Targets and tests
      - ``crc_hdr`` and ``crc_dat`` are written bit-serially. Written plainly
        they miss by 7.5 ns. Rewriting them as one XOR per check bit over a
        constant mask table is the RTL fix, and has not been done.
-   * - The response reservations of the four banks are granted in one chain
-       in the egress, so bank 0's P1 hold decides bank 2's P0 issue in the
-       same cycle.
-     - The path is 1,032 ps short under ideal clocks before buffering, and
-       meets by the synthesis estimate only once its high-fanout nets are
-       buffered. Granting reservations a cycle after the request, or giving
-       each bank its own credits, is the RTL fix.
    * - The tracker synthesized alone misses 384 MHz by 282 ps.
      - The lock lookup reads the owner's state through a 64-way multiplexer.
        In the whole design the same path has a full cycle and meets.
@@ -72,20 +65,10 @@ Design weaknesses
 
    * - Item
      - Reason
-   * - A second uncorrectable read while a poison update is pending loses the
-       second update.
-     - The data still leaves poisoned and the error is logged, but that
-       line's directory poison bit is not set.
    * - The RAC keeps at most four pending error reports and drops further
        ones.
      - A burst of more than four bad responses in consecutive cycles can go
        uncounted. ``top_faults`` logs 100% of its faults at 2%.
-   * - The elaboration check warns that four array reads can pass the end of
-       their arrays (``bd_bank``, ``bd_bank_arb``, the RAM wrappers' row
-       select).
-     - The indices come from encoders that stay in range when they are used,
-       but the synthesis tool cannot prove it, and a netlist may give any
-       value there.
 
 Verification gaps
 -----------------
@@ -96,11 +79,6 @@ Verification gaps
 
    * - Item
      - Reason
-   * - The bank unit test does not model locked ways.
-     - Victim choice that skips ways held by another transaction is covered
-       only by the top-level tests (``top_random_read`` and others).
-   * - The data-array unit test runs on the full build only.
-     - Its planted bit flips assume the full build's macro tiling.
    * - The top-level testbench takes about 11 minutes to build under
        Verilator.
      - Coverage therefore builds it once and runs every test from the same
@@ -112,6 +90,3 @@ Verification gaps
      - The epoch is two bits, so four cache resets within the 1,024-cycle
        copy lifetime would let such a copy through. Only the reduced build's
        64-cycle sweep makes that possible, and no test does it.
-   * - The core egress reservation has no formal proof.
-     - Its proof did not finish within 15 minutes at full size and was left
-       out of ``make formal``.

@@ -1,5 +1,6 @@
 -Irtl
 rtl/bd_pkg.sv
+rtl/if/bd_bank_pipe_if.sv
 rtl/if/bd_cfg_if.sv
 rtl/if/bd_err_if.sv
 rtl/if/bd_evt_if.sv
@@ -27,6 +28,7 @@ rtl/ram/bd_ram_1r1w.sv
 rtl/ecc/bd_secded_enc.sv
 rtl/ecc/bd_secded_dec.sv
 rtl/io/bd_core_ingress.sv
+rtl/io/bd_rsp_buffer.sv
 rtl/io/bd_core_egress.sv
 rtl/io/bd_fab_in.sv
 rtl/io/bd_fab_out.sv
@@ -36,6 +38,8 @@ rtl/bank/bd_dir_array.sv
 rtl/bank/bd_bank_plru.sv
 rtl/bank/bd_bank_arb.sv
 rtl/bank/bd_bank_decode.sv
+rtl/bank/bd_bank_front.sv
+rtl/bank/bd_bank_back.sv
 rtl/bank/bd_bank.sv
 rtl/trk/bd_trk_pkg.sv
 rtl/trk/bd_trk_age.sv

@@ -111,18 +111,16 @@ Bank pipeline
 
 P0 takes at most one pass a cycle, from these sources in falling priority:
 
-1. RAC fills (``PASS_FILL``) and tracker completions (``PASS_SNPDONE``,
-   ``PASS_EVICT``), fills first
+1. RAC fills (``PASS_FILL``, the fill register before the fill engine) and
+   tracker completions (``PASS_SNPDONE``, ``PASS_EVICT``), fills first
 2. forwards (``PASS_FWD``, ``PASS_FWDDONE``)
 3. L1 write-backs (``PASS_WB``)
 4. tracker replays (``PASS_REQ`` with ``replay`` set)
 5. new requests from ingress (``bd_req_if``)
 
 New requests are granted at least one cycle in eight when they are waiting,
-so a stream of higher-priority passes cannot starve them. A pass that needs a
-response line (a request, or a write-back that answers WbAck) is picked only
-once the egress has granted a reservation for that core. A pass whose
-reservation turns out to be unused returns it.
+so a stream of higher-priority passes cannot starve them. A pass that may
+need a response line gets its slot as described in `Response reservations`_.
 
 .. list-table::
    :header-rows: 1
@@ -206,6 +204,9 @@ other entry. "Others" means the sharer vector without the requester.
    * - tag miss, every way busy
      - none
      - ``EVT_RETRY``
+   * - any row that grants, with no response slot held
+     - none
+     - ``EVT_RETRY``
 
 A request that meets an Upg from a non-sharer is treated as RdX, so a core
 that lost its S copy to an invalidation gets data.
@@ -260,6 +261,8 @@ Events
 
 Every bank drives one ``bd_evt_if`` from P2 (registered, so it is seen one
 cycle after P2). The tracker, RAC, forward handler and ingress watch all four.
+A second ``bd_evt_if`` (``p2_evt``) carries the same decision unregistered in
+P2, and only the RAC watches it, for ``EVT_MISS``.
 
 .. list-table::
    :header-rows: 1
@@ -275,7 +278,8 @@ cycle after P2). The tracker, RAC, forward handler and ingress watch all four.
      - tracker: joins the line's wait list
    * - ``EVT_MERGE``
      - trk, owner
-     - tracker and RAC: reader joins the owner's fill
+     - tracker and RAC: reader joins the owner's fill, or replays if the
+       owner's merges are closed
    * - ``EVT_SNOOP``
      - trk, snp_op, cores
      - tracker: sends snoops, then ``PASS_SNPDONE``
@@ -296,7 +300,8 @@ cycle after P2). The tracker, RAC, forward handler and ingress watch all four.
      - forward handler; tracker for ``FWDR_WAIT``
    * - ``EVT_RETRY``
      - trk, kind of pass in msg_type
-     - tracker: replays later
+     - tracker: replays later (every way busy, no write-back buffer entry
+       for an eviction, or no response slot)
 
 Tracker
 -------
@@ -324,40 +329,232 @@ holding the owner's request until the forward is answered. An entry waiting for
 a write-back buffer entry replays when an entry of its bank retires. An entry
 told ``EVT_RETRY`` replays after eight cycles.
 
-The RAC answers a fill's readers from its line buffer while the fill pass is
-still in the bank, so a reader's GrantAck can arrive before the entry is
-granted. Such a GrantAck (for a missing or merged entry with a matching
-address) is held in the core's SRSP queue until ``EVT_FILL_DONE`` grants the
-entry. For the same reason an entry whose RAC entry is filling counts as
-awaiting its GrantAck, so a request that reuses its ID is held in ingress and
-not refused.
+A GrantAck for entry e, with the address of the entry's request, is taken by
+the tracker when all of these hold:
+
+* the entry is granted, or it is missing or merged and ``rac_served[e]`` is
+  set (the RAC has written its line and the fill pass may still be in the
+  bank)
+* the entry's release record holds no line lock (``rel_main`` clear) and its
+  victim lock is released (``release_victim`` clear)
+
+If the address matches and only the second condition fails, the GrantAck
+waits in the core's SRSP queue. Every other GrantAck is reported
+(``SYN_GRANTACK_NONE``) and dropped.
+
+The entry is idle in the cycle after its GrantAck is taken, so ingress can
+accept a request on that ID then. The line lock moves into the entry's
+release record, which allocation leaves alone:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Loaded when the GrantAck is taken
+     - Changed later
+   * - ``rel_main``
+     - set
+     - cleared when the release engine hands the line on (``main_done``)
+   * - ``rel_addr``
+     - the entry's line address
+     -
+   * - ``rel_way``
+     - the entry's way
+     - loaded from ``evt.way`` by the ``EVT_FILL_DONE`` that clears
+       ``rel_fill_wait``
+   * - ``rel_fill_wait``
+     - set if the entry was missing or merged and no ``EVT_FILL_DONE`` for its
+       fill is seen in the same cycle
+     - cleared by ``EVT_FILL_DONE`` with ``evt.rac`` equal to
+       ``rel_fill_rac`` and ``evt.addr`` equal to ``rel_addr``
+   * - ``rel_fill_rac``
+     - e for a missing entry, its owner for a merged one
+     -
+
+The victim lock (``release_victim``, ``victim_addr``, ``victim_way``) is kept
+the same way and is also left alone by allocation. A release record holds its
+line like a lock of entry e: the P1 lookup finds it by ``rel_addr`` (local,
+never remote or mergeable), ``rel_way`` is kept out of victim choice in its
+set, and the release engine offers it as a token once ``rel_fill_wait`` is
+clear. ``EVT_FILL_DONE`` changes the state of a missing entry only if the
+entry's address matches, so a new request on a freed entry never takes the
+previous fill's event. A GrantAck and the ``EVT_FILL_DONE`` of its fill in the
+same cycle leave the entry idle with ``rel_fill_wait`` clear.
+
+A new request of entry e never meets e's own release record. The tracker
+gives ingress ``rel_main`` and ``rel_addr`` of every entry
+(``bd_trk_alloc_if``), and a request whose entry's release record still holds
+the request's line waits in the port register until ``rel_main`` clears.
+Without this the request would find its own entry as the line's holder, which
+the decode reads as a wait for a write-back buffer entry.
+
+An entry awaits its GrantAck (``await_ack``, which holds a request on that ID
+in the ingress port register) while it is granted, or missing or merged with
+``rac_served`` set. A GrantAck that is queued behind a WbData of the same
+core is taken only after that WbData's ``EVT_WB_DONE``, so the entry frees
+then, and a request on that ID waits in the port register until it has.
+
+No snoop or recall for a line can be sent while the line is locked, and the
+lock moves from the entry to its release record without a gap, so a core
+never sees a snoop for a line before its GrantAck for the line has been
+taken. A snoop response and a GrantAck of one core come in arrival order on
+its SRSP channel and neither passes the other.
+
+``EVT_MERGE`` makes a queued entry merged unless ``rac_merge_closed`` of the
+owner is set in that cycle. Then the entry replays after eight cycles, as for
+``EVT_RETRY``, and the RAC ignores the merge.
 
 A snoop response counts only when its core's bit is set in the entry's
 pending-snoop vector and its line address matches. The bit is then cleared.
-When the vector is empty the completion pass is offered. A GrantAck counts
-only for an entry that is granted with a matching address. Every other one is
-reported and dropped.
+When the vector is empty the completion pass is offered.
 
 Remote access cache
 -------------------
 
-RAC entry r belongs to tracker entry r. On ``EVT_MISS`` it sends GetS, GetX or
-Upg from the bank's P2 event with a requester tag of {cluster, epoch, r,
-generation, attempt, escalated}. The generation advances at each allocation.
-The attempt advances at each retry. A Nack starts a backoff drawn from a
-16-bit LFSR in a window that starts at ``BACKOFF_BASE`` and doubles per
-attempt up to 256 cycles. At ``ESC_THRESHOLD`` attempts the escalation flag is
-set and the window stays at the base.
+RAC entry r belongs to tracker entry r. It sends GetS, GetX or Upg with a
+requester tag of {cluster, epoch, r, generation, attempt, escalated}. The
+generation advances at each allocation. The attempt advances at each retry. A
+Nack starts a backoff drawn from a 16-bit LFSR in a window that starts at
+``BACKOFF_BASE`` and doubles per attempt up to 256 cycles. At
+``ESC_THRESHOLD`` attempts the escalation flag is set and the window stays at
+the base.
 
-Data for entry r is written to line buffer r. It is used only when the victim
-is out (``EVT_MISS`` without a victim, or ``EVT_EVICT_DONE``). Then the RAC
-reserves a response line for the owner, reads the buffer once, writes the
-owner's response and offers ``PASS_FILL`` in the same cycle, then serves each
-merged reader from the buffer in turn. ``rac_filling`` is set from the data's
-arrival until ``EVT_FILL_DONE``. Unblock is sent at ``EVT_FILL_DONE``, and the
-entry frees when Unblock has left and every reader has its line. A GrantX
-answers an Upg. A Data answer to an Upg (the Upg lost its race at the home)
-fills the reserved way with data.
+Requests
+~~~~~~~~
+
+A miss is offered to the fabric in the cycle the bank decides it. Besides its
+registered event, every bank presents its P2 decision unregistered on a second
+``bd_evt_if`` (``p2_evt``), of which the RAC uses only ``EVT_MISS``. When a
+bank's P2 decides ``EVT_MISS`` for entry r, no entry of the RAC is waiting to
+send, and r has no reader left to serve from its line buffer, the RAC offers
+the request with generation ``gen + 1``, attempt 0 and the escalation flag set
+only if ``ESC_THRESHOLD`` is 0. The lowest bank goes first when several misses
+are decided in one cycle. The fabric out forms the CRC in the same cycle and
+loads the REQ port register (see `Fabric ports`_), so the request is on the
+port in the cycle after P2. In that cycle the registered ``EVT_MISS`` sets up
+the entry, in ``R_WAIT`` if its request was taken and in ``R_SEND``
+otherwise. Entries in ``R_SEND``, and entries whose backoff has ended, are
+offered round-robin from registered state and take the same port register or
+its queue.
+
+Answers
+~~~~~~~
+
+The fabric in registers every inbound message, so an answer reaches the RAC
+one cycle after the port. The checks (entry in use, generation and attempt,
+address, state, grant fitting the request) read the fields of entry r through
+the one-hot decode of the tag's entry field.
+
+A Data answer takes the direct path when all of these hold in the cycle it is
+in the fabric-in register:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Reason
+   * - the victim is out (``EVT_MISS`` without a victim, or ``EVT_EVICT_DONE``
+       seen)
+     - the way must be free before the fill pass
+   * - the entry's previous fill has finished (Unblock sent, readers served)
+     - the Unblock tag and the serve list are kept once per entry
+   * - the fill register of the line's bank and the engine's stage B are
+       empty at the start of the cycle
+     - one fill pass per bank and one response write per cycle
+   * - the RAC's reservation for the owner's core is granted in that cycle
+     - the line is written into the response buffer in that cycle
+
+Then, in that same cycle, the owner's response line is written into its
+core's response buffer, the line is written into line buffer r, and
+``PASS_FILL`` (line, way, grant, and the owner and the readers merged so far
+as ``cores``) is loaded into the fill register of the line's bank. The
+response is DataS if a reader has merged by then or the grant is S, DataE for
+a single reader granted E, and DataM for GetX and Upg. The fill register is
+offered to P0 from the next cycle, ahead of every other source of that bank,
+and enters P0 in the cycle the owner's first beat is on the core port unless
+that bank's P0 is closed (tag write or P1 hold). The entry's tag is kept for
+the Unblock and its request side is free.
+
+Otherwise the line is written into line buffer r and the fill engine takes
+it. Stage A reserves a response line for the owner and reads the buffer. Stage
+B writes the owner's response and offers ``PASS_FILL`` in the same cycle, and
+writes only when the bank takes the pass, so the fill enters P0 no later than
+the owner's first beat. A GrantX always takes the engine, without a buffer
+read. Stage A does not try in a cycle in which a Data answer is in the
+fabric-in register. A Data answer to an Upg (the Upg lost its race at the
+home) fills the reserved way with data.
+
+Readers
+~~~~~~~
+
+``EVT_MERGE`` adds a reader to the owner's list while the owner's merges are
+open. They close in the cycle after the owner's response is written or its
+fill pass is taken, whichever comes first, because the owner's response (DataE
+or DataS) and the sharers in the fill pass are fixed then. A merge that
+arrives after that is refused and the tracker replays the reader. The readers
+are served from line buffer r in merge order by the fill engine, with DataS,
+after the owner's response. A reader merged in the cycle the Data answer is in
+the fabric-in register is in the fill pass and makes the owner's response
+DataS.
+
+The line buffer, once written, is read only for readers, so no reader holds
+back the owner's response or its fill pass.
+
+Unblock and reuse
+~~~~~~~~~~~~~~~~~
+
+``rac_filling`` is set from the cycle after the data is in the fabric-in
+register until ``EVT_FILL_DONE``. Unblock is sent at ``EVT_FILL_DONE``, with
+the tag kept at the fill. The entry's request side can take the next miss of
+tracker entry r as soon as the fill is loaded or taken, and that miss is sent
+once r's readers are served. Its own fill waits until the previous Unblock has
+left.
+
+The RAC reports to the tracker through ``bd_wake_if``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Set
+     - Cleared
+   * - ``rac_filling[r]``
+     - the cycle after a Data or GrantX answer for r is taken
+     - the cycle after ``EVT_FILL_DONE`` for r
+   * - ``rac_served[t]``
+     - the cycle after the RAC writes the response line of tracker entry t
+       (owner or reader)
+     - the cycle after an ``EVT_MISS`` or ``EVT_MERGE`` for t
+   * - ``rac_merge_closed[r]``
+     - the cycle after r's owner response is written or its fill pass is
+       taken
+     - the cycle after the next ``EVT_MISS`` for r
+
+All three are registered.
+
+Cases at the fill
+~~~~~~~~~~~~~~~~~
+
+A reader whose P1 lookup comes one cycle before the Data answer reaches the
+port merges in the cycle the answer is in the fabric-in register. It is in the
+fill pass, the owner gets DataS and the reader its DataS from the line buffer
+from the second cycle after. A reader looked up later gets its merge refused
+and replays. Once ``rac_filling`` is set it finds the line locked and waits.
+
+The home sends no forward or Inv for a line while this cluster's transaction
+on it is open, and it opens that transaction only after every earlier forward
+to this cluster for the line was answered. A forward or Inv for the line in
+the cycle of the fill can therefore only be a duplicate, which the sequence
+window drops, or a message sent after the Unblock. The Unblock leaves after
+``EVT_FILL_DONE``, and by then the line is locked by the owner or its release
+record (see `Tracker`_) and by every reader still awaiting its GrantAck. The
+forward is told ``FWDR_WAIT`` and is served when the last lock is released.
+Fills outrank forwards in P0, so a forward for the line issued in the same
+cycle as the fill pass goes behind it.
+
+When the owner's core has no free response line, the answer takes the engine.
+``rac_filling`` is set as on the direct path, so the line is local, and the
+fill pass waits with the owner's response until stage A gets a line.
 
 Write-back buffer
 -----------------
@@ -390,28 +587,84 @@ Core ingress and egress
 
 Each core has one request queue per bank, so a request to a busy bank never
 blocks the core's requests to the others. A request is checked (opcode, ID
-in use) before it is queued. A request whose entry awaits its GrantAck is
-held in the port register until the GrantAck is taken. Each bank picks
-round-robin among the eight cores' queues for it. With the bank's queues
-empty the request goes from the port register straight into P0.
+in use) in the cycle after it is taken at the port, against the tracker's
+registered state. A request whose entry awaits its GrantAck is held in the
+port register until the GrantAck is taken, and so is a request for the line
+that its entry's release record still holds (see `Tracker`_). Each bank picks round-robin among
+the eight cores' queues for it. With the bank's queues empty the request goes
+from the port register straight into P0, in the cycle after it was taken.
 
 Each core's SRSP messages are queued and retire in arrival order. WbData beats
 are assembled into a line and offered to the bank as ``PASS_WB``. A snoop
 response or GrantAck behind a WbData waits for that WbData's ``EVT_WB_DONE``.
+With the queue empty and no WbData in the bank, a snoop response or GrantAck
+is offered to the tracker in the cycle it is taken at the port, and is queued
+only if the tracker does not take it then.
 
-Each core's response buffer holds four lines. A writer (a bank or the RAC)
-reserves a slot before it reads data for that core, writes the slot later and
-may give an unused slot back. Slots leave in the order their lines were
-written, two beats a line.
+Each core's response buffer holds four lines. Slots leave in the order their
+lines were written, two beats a line, and a line written in one cycle is on
+the port from the next.
+
+Response reservations
+~~~~~~~~~~~~~~~~~~~~~
+
+A writer reserves a slot of a core before it writes a line for that core,
+writes it later, and may give an unused slot back (``cancel``). The four
+banks and the RAC are the writers (``bd_rsp_if``). No bank's P0 issue depends
+on a reservation made in the same cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Writer
+     - Request
+     - Answer
+   * - RAC
+     - ``rsv_valid``, ``rsv_core`` in cycle t
+     - ``rsv_grant``, ``rsv_slot`` in cycle t, from the slot states at the
+       start of t; the RAC may write the slot in t
+   * - bank b
+     - ``rsv_valid``, ``rsv_core`` in cycle t
+     - ``rsv_grant``, ``rsv_slot`` registered, valid in t + 1 only; the slot
+       is reserved from t + 1. The requests of one cycle are served after the
+       RAC's, lower bank first
+
+The egress also gives every writer ``rsp_full``, one bit per core, set when
+the core had no free slot at the start of the cycle.
+
+A bank asks for at most one slot a cycle, for the first of these:
+
+1. the pass in P1, if it may need a line and holds no slot
+2. the write-back waiting at P0, if it holds no slot
+3. the pass issued in P0 this cycle, if it may need a line
+
+A request pass (new or replay) and ``PASS_SNPDONE`` may need a line. They
+issue without a slot and are not picked while ``rsp_full`` is set for their
+core. Their slot, asked for in P0 or P1, is known by P2. A pass that holds no
+slot in P2 and would need one is decided ``EVT_RETRY`` with no other effect,
+and the tracker replays it after eight cycles. A write-back issues only with
+its slot, which the bank holds from the grant until the write-back issues.
+Fills and forwards need none. A pass that holds a slot it does not use gives
+it back in P4.
+
+A hit at no load asks for its slot in P0 and has it in P1, as before.
 
 Fabric ports
 ------------
 
-Inbound messages are checked in one cycle and handed to their unit with the
-check result. Inbound RSP and DAT are always ready once the fabric side is
-open. FWD is ready when the forward handler has a free entry. Outbound
-messages are arbitrated round-robin per vnet, stamped with the source node
-and CRC, and registered.
+Inbound messages are checked in the cycle they arrive and registered with the
+check result. The registered messages go to their units in the next cycle.
+Inbound RSP and DAT are always ready once the fabric side is open. FWD is
+ready when the forward handler has a free entry.
+
+Outbound messages are arbitrated round-robin per vnet, stamped with the
+source node and CRC, and leave from a port register. The REQ vnet has a
+single source, the RAC. A REQ offer is loaded straight into the port register,
+with its CRC formed in the same cycle, when the two-entry queue in front of
+the register is empty and the register is empty or its message is taken in
+that cycle. Otherwise the offer goes into the queue, and ``ready`` is the
+queue's space. The RSP and DAT vnets leave through a two-entry queue whose
+head is the port.
 
 Storage
 -------
@@ -462,8 +715,56 @@ and answers a WbAck (``top_hit_throughput`` reports read hits and hits with
 25% RdX).
 
 Remote reads are limited by the 64 transaction IDs of the cluster: at 0.5 line
-a cycle each ID must turn around in 128 cycles, which leaves 8 cycles of the
-block around a 120-cycle fabric round trip (``top_remote_bw``).
+a cycle each ID must turn around in 128 cycles. The fabric round trip is 120
+cycles at the ports (``interface.rst``), and the core spends two more from
+its first beat to its GrantAck, so the block has 6. The table follows one
+remote read at no load, with the request taken at the core port in cycle 0
+and the home answering 120 cycles after its GetS.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+   * - 0
+     - request taken into the ingress port register
+   * - 1
+     - check against the tracker, request into P0, slot asked for
+   * - 2
+     - P1: tag compare and lock lookup, slot granted
+   * - 3
+     - P2: ``EVT_MISS``; the RAC offers GetS, the fabric out forms its CRC and
+       loads the REQ port register
+   * - 4
+     - GetS on the REQ port and taken; ``EVT_MISS`` seen by the tracker and
+       RAC; the pass gives its slot back later in P4
+   * - 124
+     - Data on the DAT port, checked and registered
+   * - 125
+     - RAC checks, slot granted; owner's line written into the response
+       buffer and line buffer, fill register loaded
+   * - 126
+     - beat 0 on the core RSP port; ``PASS_FILL`` in P0
+   * - 127
+     - beat 1; fill in P1
+   * - 128
+     - GrantAck taken, and the next request on that ID taken into the port
+       register; fill in P2
+   * - 129
+     - entry idle, line lock in its release record; ``EVT_FILL_DONE`` seen;
+       the next request enters P0 (cycle 1 of the next read)
+   * - 130
+     - Unblock offered to the RSP vnet, release record free to hand the line
+       on
+   * - 131
+     - Unblock on the RSP port
+
+The block's own cycles are 3 from the request leaving the port register to
+the GetS on the port, 2 from the Data to the first beat, and 1 from the
+GrantAck to the next request leaving the port register, so an ID turns around
+in 128 cycles. A second miss decided in the same cycle in another bank, or a
+second Data answer for the same bank in the next cycle, takes a cycle or the
+fill engine's three more. These are limits of the implementation.
 
 The write-back buffer frees an entry only at its WbAck, about one fabric round
 trip after the PutM, so its 16 entries carry about 0.13 dirty evictions a

@@ -446,6 +446,38 @@ answer while the requester waits for data that was lost.
      - InvAck; the cluster keeps nothing but the buffer entry, which stays
        until its WbAck
 
+Remote read timing
+------------------
+
+The fabric round trip of a request is counted at the block's ports, from the
+cycle its GetS, GetX or Upg is taken on the REQ port to the cycle its Data is
+first presented on the DAT port (or its GrantX on the RSP port). It includes
+the home's own work. The block is sized for a round trip of 120 cycles. At no
+load, with the fabric ports ready, the block adds these cycles around it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - From
+     - To
+     - Cycles
+   * - request taken on ``core_req``
+     - its GetS taken on ``fab_req_out``
+     - 4
+   * - Data presented on ``fab_dat_in``
+     - beat 0 presented on ``core_rsp``
+     - 2
+   * - GrantAck taken on ``core_srsp``
+     - a request on the same ID taken on ``core_req``
+     - 0 (the same cycle)
+
+A core that takes beat 1 in the cycle after beat 0, sends its GrantAck in the
+cycle after beat 1, and offers its next request on that ID with the GrantAck
+therefore turns each ID around in 128 cycles, and the 64 IDs of the cluster
+carry 0.5 line a cycle. A GrantAck that follows a WbData of the same core
+still waiting to be written, and a request whose bank queue is full, take
+longer.
+
 Rules of the home
 -----------------
 

@@ -65,8 +65,10 @@ Units and files
      - ``bd_tracker``
      - 64 entries, line locks, wait lists, snoop collection, GrantAck
    * - remote access cache
-     - ``bd_rac``
-     - GetS/GetX/Upg to the home, line buffers, NACK retry, fills, Unblock
+     - ``bd_rac`` with ``bd_rac_req``, ``bd_rac_check``, ``bd_rac_fill``
+     - GetS/GetX/Upg to the home and Nack retry (``bd_rac_req``), answer
+       checks and their error reports (``bd_rac_check``), line buffers, fills,
+       readers and Unblock (``bd_rac_fill``)
    * - write-back buffer
      - ``bd_wbb``
      - dirty victims from PutM to WbAck, serves forwards

@@ -1,5 +1,6 @@
 -Irtl
 rtl/bd_pkg.sv
+rtl/rac/bd_rac_pkg.sv
 rtl/if/bd_cfg_if.sv
 rtl/if/bd_err_if.sv
 rtl/if/bd_evt_if.sv
@@ -17,6 +18,9 @@ rtl/if/bd_trk_alloc_if.sv
 rtl/if/bd_wake_if.sv
 rtl/if/bd_wbb_alloc_if.sv
 rtl/if/bd_wbb_read_if.sv
+rtl/if/bd_rac_state_if.sv
+rtl/if/bd_rac_ans_if.sv
+rtl/if/bd_rac_fin_if.sv
 rtl/common/bd_fifo.sv
 rtl/common/bd_rr_arb.sv
 rtl/ram/bd_ram_sp.sv
@@ -44,6 +48,9 @@ rtl/trk/bd_trk_snoop.sv
 rtl/trk/bd_trk_srsp.sv
 rtl/trk/bd_tracker.sv
 rtl/rac/bd_rac_backoff.sv
+rtl/rac/bd_rac_req.sv
+rtl/rac/bd_rac_check.sv
+rtl/rac/bd_rac_fill.sv
 rtl/rac/bd_rac.sv
 rtl/wbb/bd_wbb.sv
 rtl/fwd/bd_fwd_window.sv

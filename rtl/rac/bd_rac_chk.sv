@@ -124,7 +124,7 @@ bind bd_rac bd_rac_chk u_bd_rac_chk (
     .ev(ev),
     .fill_valid(fill_valid),
     .fill_ready(fill_ready),
-    .fill_pass(b_pass),
+    .fill_pass(fill_pass),
     .req_valid(req_out.valid),
     .req_ready(req_out.ready),
     .req_hdr(req_out.hdr),

@@ -1,0 +1,166 @@
+module bd_rac_check
+  import bd_pkg::*;
+  import bd_rac_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    bd_fab_rx_if.dst rsp_in,
+    bd_fab_rx_if.dst dat_in,
+    bd_rac_state_if.view state,
+    bd_rac_fin_if.user fin,
+    bd_rac_ans_if.check ans,
+    bd_err_if.src err
+);
+
+  localparam int ERR_DEPTH = 4;
+  localparam int ERR_PTR_W = $clog2(ERR_DEPTH);
+
+  // per-entry comparisons, selected by the tag's entry
+  logic [NUM_RAC-1:0] live;
+  logic [NUM_RAC-1:0] waiting;
+  logic [NUM_RAC-1:0] upgrade;
+  logic [NUM_RAC-1:0] dat_hot;
+  logic [NUM_RAC-1:0] dat_known;
+  logic [NUM_RAC-1:0] dat_tag_ok;
+  logic [NUM_RAC-1:0] dat_addr_ok;
+  logic [NUM_RAC-1:0] dat_fits;
+  logic [NUM_RAC-1:0] rsp_hot;
+  logic [NUM_RAC-1:0] rsp_known;
+  logic [NUM_RAC-1:0] rsp_tag_ok;
+  logic [NUM_RAC-1:0] rsp_addr_ok;
+
+  assign dat_hot = rac_hot(dat_in.hdr.tag.entry);
+  assign rsp_hot = rac_hot(rsp_in.hdr.tag.entry);
+
+  always_comb begin
+    for (int r = 0; r < NUM_RAC; r++) begin
+      live[r] = state.st[r] != R_IDLE;
+      waiting[r] = state.st[r] == R_WAIT;
+      upgrade[r] = state.msg_type[r] == MSG_UPG;
+
+      dat_known[r] = live[r] || fin.active[r];
+      dat_tag_ok[r] = live[r] ?
+          (dat_in.hdr.tag.gen == state.gen[r] && dat_in.hdr.tag.attempt == state.attempt[r]) :
+          (dat_in.hdr.tag.gen == fin.gen[r] && dat_in.hdr.tag.attempt == fin.attempt[r]);
+      dat_addr_ok[r] = dat_in.hdr.addr == (live[r] ? state.addr[r] : fin.addr[r]);
+      dat_fits[r] = grant_fits(state.msg_type[r], dat_in.hdr.grant);
+
+      rsp_known[r] = live[r] || fin.active[r];
+      rsp_tag_ok[r] = live[r] ?
+          (rsp_in.hdr.tag.gen == state.gen[r] && rsp_in.hdr.tag.attempt == state.attempt[r]) :
+          (rsp_in.hdr.tag.gen == fin.gen[r] && rsp_in.hdr.tag.attempt == fin.attempt[r]);
+      rsp_addr_ok[r] = rsp_in.hdr.addr == (live[r] ? state.addr[r] : fin.addr[r]);
+    end
+  end
+
+  // data port
+  logic dat_take;
+  syndrome_e dat_syn;
+
+  always_comb begin
+    if ((dat_known & dat_hot) == '0) dat_syn = SYN_NO_ENTRY;
+    else if ((dat_tag_ok & dat_hot) == '0) dat_syn = SYN_STALE_TAG;
+    else if ((dat_addr_ok & dat_hot) == '0) dat_syn = SYN_ADDR_MISMATCH;
+    else if ((waiting & dat_hot) == '0 || dat_in.hdr.msg_type != MSG_DATA) dat_syn = SYN_UNEXPECTED;
+    else if ((dat_fits & dat_hot) == '0) dat_syn = SYN_UNEXPECTED;
+    else dat_syn = SYN_NONE;
+  end
+
+  assign dat_take = dat_in.valid && (dat_syn == SYN_NONE);
+  assign dat_in.ready = 1'b1;
+
+  // response port
+  logic rsp_nack;
+  logic rsp_grant;
+  syndrome_e rsp_syn;
+
+  always_comb begin
+    if ((rsp_known & rsp_hot) == '0) rsp_syn = SYN_NO_ENTRY;
+    else if ((rsp_tag_ok & rsp_hot) == '0) rsp_syn = SYN_STALE_TAG;
+    else if ((rsp_addr_ok & rsp_hot) == '0) rsp_syn = SYN_ADDR_MISMATCH;
+    else if ((waiting & rsp_hot) == '0 || (dat_take && dat_hot == rsp_hot))
+      rsp_syn = SYN_UNEXPECTED;
+    else if (rsp_in.hdr.msg_type == MSG_NACK) rsp_syn = SYN_NONE;
+    else if (rsp_in.hdr.msg_type == MSG_GRANTX && (upgrade & rsp_hot) != '0) rsp_syn = SYN_NONE;
+    else rsp_syn = SYN_UNEXPECTED;
+  end
+
+  assign rsp_nack = rsp_in.valid && (rsp_syn == SYN_NONE) && (rsp_in.hdr.msg_type == MSG_NACK);
+  assign rsp_grant = rsp_in.valid && (rsp_syn == SYN_NONE) && (rsp_in.hdr.msg_type == MSG_GRANTX);
+  assign rsp_in.ready = 1'b1;
+
+  assign ans.dat_take = dat_take;
+  assign ans.dat_r = dat_in.hdr.tag.entry;
+  assign ans.dat_hot = dat_hot;
+  assign ans.dat_grant = dat_in.hdr.grant;
+  assign ans.dat_data = dat_in.data;
+  assign ans.dat_poison = dat_in.poison;
+  assign ans.rsp_nack = rsp_nack;
+  assign ans.rsp_grant = rsp_grant;
+  assign ans.rsp_hot = rsp_hot;
+
+  // error reports, two ports into one log interface
+  err_rec_t err_q[ERR_DEPTH];
+  logic [ERR_PTR_W-1:0] err_wr_q;
+  logic [ERR_PTR_W-1:0] err_rd_q;
+  logic [ERR_PTR_W:0] err_count_q;
+  logic dat_bad;
+  logic rsp_bad;
+  err_rec_t dat_rec;
+  err_rec_t rsp_rec;
+
+  assign dat_bad = dat_in.valid && (dat_syn != SYN_NONE);
+  assign rsp_bad = rsp_in.valid && (rsp_syn != SYN_NONE);
+
+  always_comb begin
+    dat_rec = '0;
+    dat_rec.syndrome = dat_syn;
+    dat_rec.source = ERR_SRC_RAC;
+    dat_rec.msg_type = dat_in.hdr.msg_type;
+    dat_rec.src_node = dat_in.hdr.src;
+    dat_rec.core = dat_in.hdr.tag.entry[RAC_W-1-:CORE_W];
+    dat_rec.addr = dat_in.hdr.addr;
+    rsp_rec = '0;
+    rsp_rec.syndrome = rsp_syn;
+    rsp_rec.source = ERR_SRC_RAC;
+    rsp_rec.msg_type = rsp_in.hdr.msg_type;
+    rsp_rec.src_node = rsp_in.hdr.src;
+    rsp_rec.core = rsp_in.hdr.tag.entry[RAC_W-1-:CORE_W];
+    rsp_rec.addr = rsp_in.hdr.addr;
+  end
+
+  assign err.valid = (err_count_q != '0);
+  assign err.rec   = err_q[err_rd_q];
+
+  // a report that finds the queue full is lost; the log counts only what arrives
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      err_wr_q <= '0;
+      err_rd_q <= '0;
+      err_count_q <= '0;
+      for (int i = 0; i < ERR_DEPTH; i++) err_q[i] <= '0;
+    end else begin
+      logic [  ERR_PTR_W:0] count;
+      logic [ERR_PTR_W-1:0] wr;
+      count = err_count_q;
+      wr = err_wr_q;
+      if (err.valid) begin
+        err_rd_q <= err_rd_q + 1'b1;
+        count = count - 1'b1;
+      end
+      if (dat_bad && count != (ERR_PTR_W + 1)'(ERR_DEPTH)) begin
+        err_q[wr] <= dat_rec;
+        wr = wr + 1'b1;
+        count = count + 1'b1;
+      end
+      if (rsp_bad && count != (ERR_PTR_W + 1)'(ERR_DEPTH)) begin
+        err_q[wr] <= rsp_rec;
+        wr = wr + 1'b1;
+        count = count + 1'b1;
+      end
+      err_wr_q <= wr;
+      err_count_q <= count;
+    end
+  end
+
+endmodule

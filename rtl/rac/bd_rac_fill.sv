@@ -1,0 +1,507 @@
+module bd_rac_fill
+  import bd_pkg::*;
+  import bd_rac_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    bd_cfg_if.user cfg,
+    bd_evt_if.listen evt[NUM_BANKS],
+    bd_pass_if.src fill[NUM_BANKS],
+    bd_fab_tx_if.src rsp_out,
+    bd_rsp_if.writer rsp,
+    bd_wake_if.rac wake,
+    bd_rac_state_if.view state,
+    bd_rac_ans_if.user ans,
+    bd_rac_fin_if.fill fin
+);
+
+  // merged readers, a list threaded through the tracker index
+  logic [NUM_RAC-1:0] live_any_q;
+  trk_idx_t [NUM_RAC-1:0] live_head_q;
+  trk_idx_t [NUM_RAC-1:0] live_tail_q;
+  core_vec_t [NUM_RAC-1:0] live_cores_q;
+  trk_idx_t [NUM_TRK-1:0] next_q;
+
+  // a fill that has left keeps its tag for the Unblock and its readers
+  logic [NUM_RAC-1:0] fin_active_q;
+  logic [NUM_RAC-1:0] fin_wait_q;
+  logic [NUM_RAC-1:0] unblock_q;
+  line_addr_t [NUM_RAC-1:0] fin_addr_q;
+  logic [NUM_RAC-1:0][GEN_W-1:0] fin_gen_q;
+  logic [NUM_RAC-1:0][ATTEMPT_W-1:0] fin_attempt_q;
+  logic [NUM_RAC-1:0] fin_esc_q;
+  logic [NUM_RAC-1:0] fin_poison_q;
+  logic [NUM_RAC-1:0] serve_any_q;
+  trk_idx_t [NUM_RAC-1:0] serve_head_q;
+  trk_idx_t [NUM_RAC-1:0] serve_tail_q;
+
+  assign fin.active  = fin_active_q;
+  assign fin.gen     = fin_gen_q;
+  assign fin.attempt = fin_attempt_q;
+  assign fin.addr    = fin_addr_q;
+
+  // bank events
+  bank_evt_t ev[NUM_BANKS];
+  logic fill_ready[NUM_BANKS];
+  logic [NUM_BANKS-1:0] ev_miss;
+  logic [NUM_BANKS-1:0] ev_merge;
+  logic [NUM_BANKS-1:0] ev_filled;
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_evt
+    assign ev[b] = evt[b].evt;
+    assign fill_ready[b] = fill[b].ready;
+    assign ev_miss[b] = evt[b].valid && (evt[b].evt.kind == EVT_MISS);
+    assign ev_merge[b] = evt[b].valid && (evt[b].evt.kind == EVT_MERGE);
+    assign ev_filled[b] = evt[b].valid && (evt[b].evt.kind == EVT_FILL_DONE);
+  end
+
+  // stage A: reserve a response line and read the buffer
+  logic [NUM_RAC-1:0] own_vec;
+  logic [NUM_RAC-1:0] own_gnt;
+  logic [NUM_RAC-1:0] serve_gnt;
+  logic [RAC_W-1:0] own_pick;
+  logic [RAC_W-1:0] serve_pick;
+  logic own_any;
+  logic serve_any;
+  logic prefer_serve_q;
+  logic a_serve;
+  logic a_valid;
+  rac_idx_t a_r;
+  logic [NUM_RAC-1:0] a_hot;
+  trk_idx_t a_head;
+  trk_idx_t a_tail;
+  trk_idx_t a_trk;
+  trk_idx_t a_next;
+  logic a_try;
+  logic a_go;
+  logic dat_victim_out;
+  logic dat_gets;
+  logic a_direct;
+  logic a_direct_go;
+
+  logic b_valid_q;
+  logic b_owner_q;
+  rac_idx_t b_r_q;
+  logic [NUM_RAC-1:0] b_hot_q;
+  trk_idx_t b_trk_q;
+  logic [RSP_SLOT_W-1:0] b_slot_q;
+  logic b_direct_q;
+  logic [BUF_W-1:0] b_line_q;
+  logic b_fill_fire;
+  logic b_free;
+
+  always_comb begin
+    for (int r = 0; r < NUM_RAC; r++) own_vec[r] = (state.st[r] == R_DATA) && state.victim_out[r];
+  end
+
+  bd_rr_arb #(
+      .N(NUM_RAC)
+  ) u_own_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(own_vec),
+      .advance(a_try && !a_serve),
+      .gnt(own_gnt),
+      .gnt_idx(own_pick),
+      .gnt_valid(own_any)
+  );
+
+  bd_rr_arb #(
+      .N(NUM_RAC)
+  ) u_serve_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(serve_any_q),
+      .advance(a_try && a_serve),
+      .gnt(serve_gnt),
+      .gnt_idx(serve_pick),
+      .gnt_valid(serve_any)
+  );
+
+  assign a_serve = serve_any && (prefer_serve_q || !own_any);
+  assign a_valid = own_any || serve_any;
+  assign a_r = a_serve ? serve_pick : own_pick;
+  assign a_hot = a_serve ? serve_gnt : own_gnt;
+
+  always_comb begin
+    a_head = '0;
+    a_tail = '0;
+    a_next = '0;
+    for (int r = 0; r < NUM_RAC; r++) begin
+      if (serve_gnt[r]) begin
+        a_head |= serve_head_q[r];
+        a_tail |= serve_tail_q[r];
+      end
+    end
+    for (int t = 0; t < NUM_TRK; t++) begin
+      if (a_head == trk_idx_t'(t)) a_next |= next_q[t];
+    end
+  end
+
+  assign a_trk = a_serve ? a_head : trk_idx_t'(a_r);
+  assign b_free = !b_valid_q || !b_owner_q || b_fill_fire;
+  assign a_try = a_valid && b_free;
+  assign a_go = a_try && rsp.rsv_grant;
+
+  assign dat_victim_out = (state.victim_out & ans.dat_hot) != '0;
+
+  always_comb begin
+    dat_gets = 1'b0;
+    for (int r = 0; r < NUM_RAC; r++) begin
+      if (ans.dat_hot[r] && state.msg_type[r] == MSG_GETS) dat_gets = 1'b1;
+    end
+  end
+
+  // With the engine idle and the victim out, an owner's data goes from the
+  // port into stage B in the cycle it arrives, so the buffer read is skipped.
+  // A GetS is left out because a reader can still merge in the next cycle and
+  // must be in the fill pass.
+  assign a_direct = ans.dat_take && dat_victim_out && !dat_gets && !a_valid &&
+      !(b_valid_q && b_owner_q);
+  assign a_direct_go = a_direct && rsp.rsv_grant;
+
+  assign rsp.rsv_valid = a_try || a_direct;
+  assign rsp.rsv_core = a_direct ? ans.dat_r[RAC_W-1-:CORE_W] : a_trk[TRK_W-1-:CORE_W];
+  assign rsp.cancel_valid = 1'b0;
+  assign rsp.cancel_core = '0;
+  assign rsp.cancel_slot = '0;
+
+  assign fin.own_go = a_go && !a_serve;
+  assign fin.own_hot = own_gnt;
+  assign fin.direct_go = a_direct_go;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) prefer_serve_q <= 1'b0;
+    else if (a_try) prefer_serve_q <= !prefer_serve_q;
+  end
+
+  // line buffers
+  logic [BUF_W-1:0] buf_rdata;
+  line_t buf_data;
+  logic buf_poison;
+
+  bd_ram_1r1w #(
+      .DEPTH(NUM_RAC),
+      .WIDTH(BUF_W)
+  ) u_buf (
+      .clk  (clk),
+      .ren  (a_go),
+      .raddr(a_r),
+      .rdata(buf_rdata),
+      .wen  (ans.dat_take),
+      .waddr(ans.dat_r),
+      .wdata({ans.dat_poison, ans.dat_data})
+  );
+
+  assign buf_data   = b_direct_q ? b_line_q[LINE_W-1:0] : buf_rdata[LINE_W-1:0];
+  assign buf_poison = b_direct_q ? b_line_q[LINE_W] : buf_rdata[LINE_W];
+
+  // merges seen in this cycle, so a fill offered now carries them
+  logic [NUM_RAC-1:0] merge_hit;
+  trk_idx_t [NUM_RAC-1:0] merge_trk;
+
+  always_comb begin
+    merge_hit = '0;
+    merge_trk = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (ev_merge[b]) begin
+        merge_hit[ev[b].owner] = 1'b1;
+        merge_trk[ev[b].owner] = ev[b].trk;
+      end
+    end
+  end
+
+  // stage B: the owner's line goes with the fill pass, readers follow
+  line_addr_t b_addr;
+  logic [MSG_TYPE_W-1:0] b_type;
+  way_t b_way;
+  logic [GRANT_W-1:0] b_grant;
+  logic b_has_data;
+  logic b_live_any;
+  trk_idx_t b_live_head;
+  trk_idx_t b_live_tail;
+  core_vec_t b_live_cores;
+  logic b_merge_hit;
+  trk_idx_t b_merge_trk;
+  line_addr_t b_fin_addr;
+  logic b_fin_poison;
+  bank_t b_bank;
+  core_vec_t b_cores;
+  logic b_single;
+  pass_t b_pass;
+  logic b_write;
+  rsp_line_t b_line;
+
+  always_comb begin
+    b_addr = '0;
+    b_type = '0;
+    b_way = '0;
+    b_grant = '0;
+    b_has_data = 1'b0;
+    b_live_any = 1'b0;
+    b_live_head = '0;
+    b_live_tail = '0;
+    b_live_cores = '0;
+    b_merge_hit = 1'b0;
+    b_merge_trk = '0;
+    b_fin_addr = '0;
+    b_fin_poison = 1'b0;
+    for (int r = 0; r < NUM_RAC; r++) begin
+      if (b_hot_q[r]) begin
+        b_addr |= state.addr[r];
+        b_type |= state.msg_type[r];
+        b_way |= state.way[r];
+        b_grant |= state.grant[r];
+        b_has_data |= state.has_data[r];
+        b_live_any |= live_any_q[r];
+        b_live_head |= live_head_q[r];
+        b_live_tail |= live_tail_q[r];
+        b_live_cores |= live_cores_q[r];
+        b_merge_hit |= merge_hit[r];
+        b_merge_trk |= merge_trk[r];
+        b_fin_addr |= fin_addr_q[r];
+        b_fin_poison |= fin_poison_q[r];
+      end
+    end
+  end
+
+  assign b_bank   = addr_bank(b_addr);
+  assign b_single = !b_live_any && !b_merge_hit;
+
+  always_comb begin
+    b_cores = b_live_cores;
+    b_cores[b_r_q[RAC_W-1-:CORE_W]] = 1'b1;
+    if (b_merge_hit) b_cores[b_merge_trk[TRK_W-1-:CORE_W]] = 1'b1;
+  end
+
+  always_comb begin
+    b_pass = '0;
+    b_pass.kind = PASS_FILL;
+    b_pass.addr = b_addr;
+    b_pass.trk = trk_idx_t'(b_r_q);
+    b_pass.op = owner_op(msg_type_e'(b_type));
+    b_pass.rac = b_r_q;
+    b_pass.fwd_type = MSG_NONE;
+    b_pass.way = b_way;
+    b_pass.grant = grant_e'(b_grant);
+    b_pass.cores = b_cores;
+    b_pass.has_data = b_has_data;
+    b_pass.poison = b_has_data && buf_poison;
+    b_pass.data = buf_data;
+  end
+
+  logic [NUM_BANKS-1:0] fill_valid;
+
+  always_comb begin
+    fill_valid = '0;
+    if (b_valid_q && b_owner_q) fill_valid[b_bank] = 1'b1;
+  end
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_fill
+    assign fill[b].valid = fill_valid[b];
+    assign fill[b].pass  = b_pass;
+  end
+
+  assign b_fill_fire = b_valid_q && b_owner_q && fill_ready[b_bank];
+  assign b_write = b_fill_fire || (b_valid_q && !b_owner_q);
+  assign fin.fill_fire = b_fill_fire;
+  assign fin.fill_hot = b_hot_q;
+
+  always_comb begin
+    b_line = '0;
+    b_line.data = buf_data;
+    if (b_owner_q) begin
+      b_line.op =
+          fill_rsp_op(owner_op(msg_type_e'(b_type)), grant_e'(b_grant), b_has_data, b_single);
+      b_line.addr = b_addr;
+      b_line.poison = {BEATS{b_has_data && buf_poison}};
+    end else begin
+      b_line.op = RSP_DATAS;
+      b_line.addr = b_fin_addr;
+      b_line.poison = {BEATS{b_fin_poison}};
+    end
+    b_line.id = b_trk_q[TXN_ID_W-1:0];
+  end
+
+  assign rsp.wr_valid = b_write;
+  assign rsp.wr_core  = b_trk_q[TRK_W-1-:CORE_W];
+  assign rsp.wr_slot  = b_slot_q;
+  assign rsp.wr_line  = b_line;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      b_valid_q <= 1'b0;
+      b_owner_q <= 1'b0;
+      b_r_q <= '0;
+      b_hot_q <= '0;
+      b_trk_q <= '0;
+      b_slot_q <= '0;
+    end else if (b_free) begin
+      b_valid_q <= a_go || a_direct_go;
+      b_owner_q <= !a_serve || a_direct_go;
+      b_r_q <= a_direct_go ? ans.dat_r : a_r;
+      b_hot_q <= a_direct_go ? ans.dat_hot : a_hot;
+      b_trk_q <= a_direct_go ? trk_idx_t'(ans.dat_r) : a_trk;
+      b_slot_q <= rsp.rsv_slot;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) b_direct_q <= 1'b0;
+    else if (b_free) b_direct_q <= a_direct_go;
+  end
+
+  always_ff @(posedge clk) begin
+    if (b_free && a_direct_go) b_line_q <= {ans.dat_poison, ans.dat_data};
+  end
+
+  // Unblock after the fill pass has installed the line
+  logic [NUM_RAC-1:0] unblock_gnt;
+  logic [RAC_W-1:0] unblock_pick;
+  logic unblock_any;
+  logic unblock_fire;
+  line_addr_t unblock_addr;
+  logic [GEN_W-1:0] unblock_gen;
+  logic [ATTEMPT_W-1:0] unblock_attempt;
+  logic unblock_esc;
+
+  bd_rr_arb #(
+      .N(NUM_RAC),
+      .HOLD(1'b1)
+  ) u_unblock_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(unblock_q),
+      .advance(unblock_fire),
+      .gnt(unblock_gnt),
+      .gnt_idx(unblock_pick),
+      .gnt_valid(unblock_any)
+  );
+
+  always_comb begin
+    unblock_addr = '0;
+    unblock_gen = '0;
+    unblock_attempt = '0;
+    unblock_esc = 1'b0;
+    for (int r = 0; r < NUM_RAC; r++) begin
+      if (unblock_gnt[r]) begin
+        unblock_addr |= fin_addr_q[r];
+        unblock_gen |= fin_gen_q[r];
+        unblock_attempt |= fin_attempt_q[r];
+        unblock_esc |= fin_esc_q[r];
+      end
+    end
+  end
+
+  assign rsp_out.valid = unblock_any;
+  assign rsp_out.hdr = home_hdr(
+      MSG_UNBLOCK,
+      cfg.cluster_id,
+      unblock_addr,
+      make_tag(
+          cfg.cluster_id, cfg.epoch, unblock_pick, unblock_gen, unblock_attempt, unblock_esc)
+  );
+  assign rsp_out.data = '0;
+  assign rsp_out.poison = 1'b0;
+  assign unblock_fire = rsp_out.valid && rsp_out.ready;
+
+  // reader lists and the tags of fills that have left
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      live_head_q <= '0;
+      live_tail_q <= '0;
+      live_cores_q <= '0;
+      fin_addr_q <= '0;
+      fin_gen_q <= '0;
+      fin_attempt_q <= '0;
+      serve_head_q <= '0;
+      serve_tail_q <= '0;
+      next_q <= '0;
+      live_any_q <= '0;
+      fin_active_q <= '0;
+      fin_wait_q <= '0;
+      unblock_q <= '0;
+      fin_esc_q <= '0;
+      fin_poison_q <= '0;
+      serve_any_q <= '0;
+    end else begin
+      // engine picked a reader
+      for (int r = 0; r < NUM_RAC; r++) begin
+        if (a_go && a_serve && serve_gnt[r]) begin
+          if (a_head == a_tail) serve_any_q[r] <= 1'b0;
+          else serve_head_q[r] <= a_next;
+        end
+      end
+
+      // merges join the live list
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (ev_merge[b]) begin
+          logic owner_any;
+          trk_idx_t owner_tail;
+          owner_any  = 1'b0;
+          owner_tail = '0;
+          for (int r = 0; r < NUM_RAC; r++) begin
+            if (ev[b].owner == trk_idx_t'(r)) begin
+              owner_any |= live_any_q[r];
+              owner_tail |= live_tail_q[r];
+            end
+          end
+          if (owner_any) next_q[owner_tail] <= ev[b].trk;
+          else live_head_q[ev[b].owner] <= ev[b].trk;
+          live_tail_q[ev[b].owner] <= ev[b].trk;
+          live_any_q[ev[b].owner] <= 1'b1;
+          live_cores_q[ev[b].owner][ev[b].trk[TRK_W-1-:CORE_W]] <= 1'b1;
+        end
+      end
+
+      for (int r = 0; r < NUM_RAC; r++) begin
+        // fill pass taken: the readers move to the serve list and the tag is kept
+        if (b_fill_fire && b_hot_q[r]) begin
+          fin_active_q[r] <= 1'b1;
+          fin_wait_q[r] <= 1'b1;
+          fin_addr_q[r] <= state.addr[r];
+          fin_gen_q[r] <= state.gen[r];
+          fin_attempt_q[r] <= state.attempt[r];
+          fin_esc_q[r] <= state.esc[r];
+          fin_poison_q[r] <= state.has_data[r] && buf_poison;
+          serve_any_q[r] <= !b_single;
+          serve_head_q[r] <= b_live_any ? b_live_head : b_merge_trk;
+          serve_tail_q[r] <= b_merge_hit ? b_merge_trk : b_live_tail;
+          live_any_q[r] <= 1'b0;
+          live_cores_q[r] <= '0;
+        end
+
+        // fill installed
+        for (int b = 0; b < NUM_BANKS; b++) begin
+          if (ev_filled[b] && ev[b].rac == rac_idx_t'(r) && fin_wait_q[r]) begin
+            fin_wait_q[r] <= 1'b0;
+            unblock_q[r]  <= 1'b1;
+          end
+        end
+
+        if (unblock_fire && unblock_gnt[r]) unblock_q[r] <= 1'b0;
+
+        // the entry is free once its Unblock has left and its readers have their lines
+        if (fin_active_q[r] && !fin_wait_q[r] && !unblock_q[r] && !serve_any_q[r])
+          fin_active_q[r] <= 1'b0;
+
+        // new misses
+        for (int b = 0; b < NUM_BANKS; b++) begin
+          if (ev_miss[b] && ev[b].trk == trk_idx_t'(r)) begin
+            live_any_q[r]   <= 1'b0;
+            live_cores_q[r] <= '0;
+          end
+        end
+      end
+    end
+  end
+
+  // fill status for the tracker's phase
+  always_comb begin
+    for (int r = 0; r < NUM_RAC; r++) begin
+      wake.rac_filling[r] = (state.st[r] == R_DATA) || (state.st[r] == R_FILL) ||
+          ((state.st[r] == R_IDLE) && fin_wait_q[r]);
+    end
+  end
+
+endmodule

@@ -1,0 +1,270 @@
+module bd_rac_req
+  import bd_pkg::*;
+  import bd_rac_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    bd_cfg_if.user cfg,
+    bd_evt_if.listen evt[NUM_BANKS],
+    bd_fab_tx_if.src req_out,
+    bd_rac_ans_if.user ans,
+    bd_rac_fin_if.user fin,
+    bd_rac_state_if.req state
+);
+
+  rac_state_e st_q[NUM_RAC];
+  logic [NUM_RAC-1:0][GEN_W-1:0] gen_q;
+  logic [NUM_RAC-1:0][ATTEMPT_W-1:0] attempt_q;
+  logic [NUM_RAC-1:0] esc_q;
+  line_addr_t [NUM_RAC-1:0] addr_q;
+  msg_type_e [NUM_RAC-1:0] type_q;
+  way_t [NUM_RAC-1:0] way_q;
+  logic [NUM_RAC-1:0] victim_out_q;
+  grant_e [NUM_RAC-1:0] grant_q;
+  logic [NUM_RAC-1:0] has_data_q;
+  logic [NUM_RAC-1:0][DELAY_W-1:0] backoff_q;
+
+  assign state.st = st_q;
+  assign state.gen = gen_q;
+  assign state.attempt = attempt_q;
+  assign state.esc = esc_q;
+  assign state.addr = addr_q;
+  assign state.msg_type = type_q;
+  assign state.way = way_q;
+  assign state.victim_out = victim_out_q;
+  assign state.grant = grant_q;
+  assign state.has_data = has_data_q;
+
+  // bank events
+  logic [NUM_BANKS-1:0] ev_miss;
+  logic [NUM_BANKS-1:0] ev_evict;
+  bank_evt_t ev[NUM_BANKS];
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_evt
+    assign ev[b] = evt[b].evt;
+    assign ev_miss[b] = evt[b].valid && (evt[b].evt.kind == EVT_MISS);
+    assign ev_evict[b] = evt[b].valid && (evt[b].evt.kind == EVT_EVICT_DONE);
+  end
+
+  // retry delay
+  logic [ATTEMPT_W-1:0] nack_attempt;
+  logic nack_esc;
+  logic [ATTEMPT_W-1:0] retry_attempt;
+  logic retry_esc;
+  logic [DELAY_W-1:0] retry_delay;
+
+  always_comb begin
+    nack_attempt = '0;
+    nack_esc = 1'b0;
+    for (int r = 0; r < NUM_RAC; r++) begin
+      if (ans.rsp_hot[r]) begin
+        nack_attempt |= attempt_q[r];
+        nack_esc |= esc_q[r];
+      end
+    end
+  end
+
+  assign retry_attempt = nack_attempt + 1'b1;
+  assign retry_esc = nack_esc || (retry_attempt >= cfg.esc_threshold);
+
+  bd_rac_backoff u_backoff (
+      .clk(clk),
+      .rst_n(rst_n),
+      .seed(cfg.cluster_id),
+      .base(cfg.backoff_base),
+      .attempt(retry_attempt),
+      .escalated(retry_esc),
+      .delay(retry_delay)
+  );
+
+  // request port: a held offer, then older entries, then a miss straight from its event
+  logic [NUM_RAC-1:0] send_vec;
+  logic [NUM_RAC-1:0] send_gnt;
+  logic send_any;
+  logic req_hold_q;
+  logic [NUM_RAC-1:0] req_hold_hot_q;
+  logic direct_valid;
+  logic [BANK_W-1:0] direct_bank;
+  logic [NUM_RAC-1:0] direct_hot;
+  logic from_direct;
+  logic [NUM_RAC-1:0] req_hot;
+  logic req_fire;
+  logic [GEN_W-1:0] req_gen;
+  logic [ATTEMPT_W-1:0] req_attempt;
+  logic req_esc;
+  line_addr_t req_addr;
+  logic [MSG_TYPE_W-1:0] req_type;
+  logic [GEN_W-1:0] direct_gen;
+
+  always_comb begin
+    for (int r = 0; r < NUM_RAC; r++) send_vec[r] = (st_q[r] == R_SEND) && !fin.active[r];
+  end
+
+  bd_rr_arb #(
+      .N(NUM_RAC)
+  ) u_send_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(send_vec),
+      .advance(req_fire && !req_hold_q && !from_direct),
+      .gnt(send_gnt),
+      // verilator lint_off PINCONNECTEMPTY
+      // the one-hot grant selects the entry
+      .gnt_idx(),
+      // verilator lint_on PINCONNECTEMPTY
+      .gnt_valid(send_any)
+  );
+
+  always_comb begin
+    direct_valid = 1'b0;
+    direct_bank  = '0;
+    for (int b = NUM_BANKS - 1; b >= 0; b--) begin
+      if (ev_miss[b] && (fin.active & rac_hot(ev[b].trk)) == '0) begin
+        direct_valid = 1'b1;
+        direct_bank  = BANK_W'(b);
+      end
+    end
+  end
+
+  assign direct_hot = rac_hot(ev[direct_bank].trk);
+  assign from_direct = !req_hold_q && !send_any && direct_valid;
+  assign req_hot = from_direct ? direct_hot : req_hold_q ? req_hold_hot_q : send_gnt;
+
+  always_comb begin
+    req_gen = '0;
+    req_attempt = '0;
+    req_esc = 1'b0;
+    req_addr = '0;
+    req_type = '0;
+    direct_gen = '0;
+    for (int r = 0; r < NUM_RAC; r++) begin
+      if (req_hot[r]) begin
+        req_gen |= gen_q[r];
+        req_attempt |= attempt_q[r];
+        req_esc |= esc_q[r];
+        req_addr |= addr_q[r];
+        req_type |= type_q[r];
+      end
+      if (direct_hot[r]) direct_gen |= gen_q[r];
+    end
+  end
+
+  always_comb begin
+    req_out.valid = req_hold_q || send_any || direct_valid;
+    if (from_direct) begin
+      req_out.hdr = home_hdr(
+        ev[direct_bank].msg_type,
+        cfg.cluster_id,
+        ev[direct_bank].addr,
+        make_tag(
+          cfg.cluster_id,
+          cfg.epoch,
+          ev[direct_bank].trk,
+          direct_gen + 1'b1,
+          '0,
+          cfg.esc_threshold == '0)
+      );
+    end else begin
+      req_out.hdr = home_hdr(
+        msg_type_e'(req_type),
+        cfg.cluster_id,
+        req_addr,
+        make_tag(
+          cfg.cluster_id, cfg.epoch, rac_idx_t'(hot_index(req_hot)), req_gen, req_attempt, req_esc)
+      );
+    end
+  end
+
+  function automatic logic [RAC_W-1:0] hot_index(input logic [NUM_RAC-1:0] hot);
+    hot_index = '0;
+    for (int r = 0; r < NUM_RAC; r++) if (hot[r]) hot_index |= RAC_W'(r);
+  endfunction
+
+  assign req_out.data = '0;
+  assign req_out.poison = 1'b0;
+  assign req_fire = req_out.valid && req_out.ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      req_hold_q <= 1'b0;
+      req_hold_hot_q <= '0;
+    end else begin
+      req_hold_q <= req_out.valid && !req_out.ready;
+      req_hold_hot_q <= req_hot;
+    end
+  end
+
+  // entry state
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int r = 0; r < NUM_RAC; r++) st_q[r] <= R_IDLE;
+      gen_q <= '0;
+      attempt_q <= '0;
+      addr_q <= '0;
+      for (int r = 0; r < NUM_RAC; r++) begin
+        type_q[r]  <= MSG_NONE;
+        grant_q[r] <= GRANT_NONE;
+      end
+      way_q <= '0;
+      backoff_q <= '0;
+      esc_q <= '0;
+      victim_out_q <= '0;
+      has_data_q <= '0;
+    end else begin
+      for (int r = 0; r < NUM_RAC; r++) begin
+        // backoff countdown
+        if (st_q[r] == R_BACKOFF) begin
+          if (backoff_q[r] <= DELAY_W'(1)) st_q[r] <= R_SEND;
+          else backoff_q[r] <= backoff_q[r] - 1'b1;
+        end
+
+        // request sent
+        if (req_fire && req_hot[r]) st_q[r] <= R_WAIT;
+
+        // answers
+        if (ans.dat_take && ans.dat_hot[r]) begin
+          st_q[r] <= fin.direct_go ? R_FILL : R_DATA;
+          grant_q[r] <= ans.dat_grant;
+          has_data_q[r] <= 1'b1;
+        end
+        if (ans.rsp_grant && ans.rsp_hot[r]) begin
+          st_q[r] <= R_DATA;
+          grant_q[r] <= GRANT_E;
+          has_data_q[r] <= 1'b0;
+        end
+        if (ans.rsp_nack && ans.rsp_hot[r]) begin
+          st_q[r] <= R_BACKOFF;
+          attempt_q[r] <= retry_attempt;
+          esc_q[r] <= retry_esc;
+          backoff_q[r] <= retry_delay;
+        end
+
+        // fill engine progress
+        if (fin.own_go && fin.own_hot[r]) st_q[r] <= R_FILL;
+        if (fin.fill_fire && fin.fill_hot[r]) st_q[r] <= R_IDLE;
+
+        // victim out
+        for (int b = 0; b < NUM_BANKS; b++) begin
+          if (ev_evict[b] && ev[b].rac == rac_idx_t'(r)) victim_out_q[r] <= 1'b1;
+        end
+
+        // new misses
+        for (int b = 0; b < NUM_BANKS; b++) begin
+          if (ev_miss[b] && ev[b].trk == trk_idx_t'(r)) begin
+            st_q[r] <= (req_fire && from_direct && direct_bank == BANK_W'(b)) ? R_WAIT : R_SEND;
+            gen_q[r] <= gen_q[r] + 1'b1;
+            attempt_q[r] <= '0;
+            esc_q[r] <= (cfg.esc_threshold == '0);
+            addr_q[r] <= ev[b].addr;
+            type_q[r] <= ev[b].msg_type;
+            way_q[r] <= ev[b].way;
+            victim_out_q[r] <= !ev[b].victim_valid;
+            has_data_q[r] <= 1'b0;
+            grant_q[r] <= GRANT_NONE;
+          end
+        end
+      end
+    end
+  end
+
+endmodule

@@ -65,10 +65,6 @@ Design weaknesses
        second update.
      - The data still leaves poisoned and the error is logged, but that
        line's directory poison bit is not set.
-   * - The RAC keeps at most four pending error reports and drops further
-       ones.
-     - A burst of more than four bad responses in consecutive cycles can go
-       uncounted. ``top_faults`` logs 100% of its faults at 2%.
    * - The home's replay check (rule 8 of ``interface.rst``) compares 4-bit
        attempt numbers within half their range.
      - A replayed request more than eight attempts old can be taken as new.

@@ -82,14 +82,15 @@ module bd_l2
   // error sources
   localparam int ERR_INGRESS = 0;
   localparam int ERR_TRACKER = 1;
-  localparam int ERR_RAC = 2;
+  localparam int ERR_RAC_DAT = 2;
   localparam int ERR_WBB = 3;
   localparam int ERR_FWD = 4;
   localparam int ERR_FAB_FWD = 5;
   localparam int ERR_FAB_RSP = 6;
   localparam int ERR_FAB_DAT = 7;
   localparam int ERR_CTL = 8;
-  localparam int ERR_BANK0 = 9;
+  localparam int ERR_RAC_RSP = 9;
+  localparam int ERR_BANK0 = 10;
   localparam int NUM_ERR_SRC = ERR_BANK0 + NUM_BANKS;
 
   // outputs take part in no transfer while the cache is in reset
@@ -252,7 +253,8 @@ module bd_l2
       .dat_in(to_rac_dat),
       .rsp(rsp_wr[RAC_RSP_WRITER]),
       .wake(wake.rac),
-      .err(err[ERR_RAC])
+      .err_dat(err[ERR_RAC_DAT]),
+      .err_rsp(err[ERR_RAC_RSP])
   );
 
   bd_wbb u_wbb (

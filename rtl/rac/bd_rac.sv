@@ -12,7 +12,8 @@ module bd_rac
     bd_fab_rx_if.dst dat_in,
     bd_rsp_if.writer rsp,
     bd_wake_if.rac wake,
-    bd_err_if.src err
+    bd_err_if.src err_dat,
+    bd_err_if.src err_rsp
 );
 
   bd_rac_state_if state ();
@@ -38,7 +39,8 @@ module bd_rac
       .state(state),
       .fin(fin),
       .ans(ans),
-      .err(err)
+      .err_dat(err_dat),
+      .err_rsp(err_rsp)
   );
 
   bd_rac_fill u_fill (

@@ -9,11 +9,9 @@ module bd_rac_check
     bd_rac_state_if.view state,
     bd_rac_fin_if.user fin,
     bd_rac_ans_if.check ans,
-    bd_err_if.src err
+    bd_err_if.src err_dat,
+    bd_err_if.src err_rsp
 );
-
-  localparam int ERR_DEPTH = 4;
-  localparam int ERR_PTR_W = $clog2(ERR_DEPTH);
 
   // per-entry comparisons, selected by the tag's entry
   logic [NUM_RAC-1:0] live;
@@ -99,67 +97,41 @@ module bd_rac_check
   assign ans.rsp_grant = rsp_grant;
   assign ans.rsp_hot = rsp_hot;
 
-  // error reports, two ports into one log interface
-  err_rec_t err_q[ERR_DEPTH];
-  logic [ERR_PTR_W-1:0] err_wr_q;
-  logic [ERR_PTR_W-1:0] err_rd_q;
-  logic [ERR_PTR_W:0] err_count_q;
+  // error reports, one register per port, so a burst on both ports is counted whole
   logic dat_bad;
   logic rsp_bad;
-  err_rec_t dat_rec;
-  err_rec_t rsp_rec;
 
   assign dat_bad = dat_in.valid && (dat_syn != SYN_NONE);
   assign rsp_bad = rsp_in.valid && (rsp_syn != SYN_NONE);
 
-  always_comb begin
-    dat_rec = '0;
-    dat_rec.syndrome = dat_syn;
-    dat_rec.source = ERR_SRC_RAC;
-    dat_rec.msg_type = dat_in.hdr.msg_type;
-    dat_rec.src_node = dat_in.hdr.src;
-    dat_rec.core = dat_in.hdr.tag.entry[RAC_W-1-:CORE_W];
-    dat_rec.addr = dat_in.hdr.addr;
-    rsp_rec = '0;
-    rsp_rec.syndrome = rsp_syn;
-    rsp_rec.source = ERR_SRC_RAC;
-    rsp_rec.msg_type = rsp_in.hdr.msg_type;
-    rsp_rec.src_node = rsp_in.hdr.src;
-    rsp_rec.core = rsp_in.hdr.tag.entry[RAC_W-1-:CORE_W];
-    rsp_rec.addr = rsp_in.hdr.addr;
-  end
-
-  assign err.valid = (err_count_q != '0);
-  assign err.rec   = err_q[err_rd_q];
-
-  // a report that finds the queue full is lost; the log counts only what arrives
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      err_wr_q <= '0;
-      err_rd_q <= '0;
-      err_count_q <= '0;
-      for (int i = 0; i < ERR_DEPTH; i++) err_q[i] <= '0;
+      err_dat.valid <= 1'b0;
+      err_rsp.valid <= 1'b0;
     end else begin
-      logic [  ERR_PTR_W:0] count;
-      logic [ERR_PTR_W-1:0] wr;
-      count = err_count_q;
-      wr = err_wr_q;
-      if (err.valid) begin
-        err_rd_q <= err_rd_q + 1'b1;
-        count = count - 1'b1;
-      end
-      if (dat_bad && count != (ERR_PTR_W + 1)'(ERR_DEPTH)) begin
-        err_q[wr] <= dat_rec;
-        wr = wr + 1'b1;
-        count = count + 1'b1;
-      end
-      if (rsp_bad && count != (ERR_PTR_W + 1)'(ERR_DEPTH)) begin
-        err_q[wr] <= rsp_rec;
-        wr = wr + 1'b1;
-        count = count + 1'b1;
-      end
-      err_wr_q <= wr;
-      err_count_q <= count;
+      err_dat.valid <= dat_bad;
+      err_rsp.valid <= rsp_bad;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (dat_bad) begin
+      err_dat.rec <= '0;
+      err_dat.rec.syndrome <= dat_syn;
+      err_dat.rec.source <= ERR_SRC_RAC;
+      err_dat.rec.msg_type <= dat_in.hdr.msg_type;
+      err_dat.rec.src_node <= dat_in.hdr.src;
+      err_dat.rec.core <= dat_in.hdr.tag.entry[RAC_W-1-:CORE_W];
+      err_dat.rec.addr <= dat_in.hdr.addr;
+    end
+    if (rsp_bad) begin
+      err_rsp.rec <= '0;
+      err_rsp.rec.syndrome <= rsp_syn;
+      err_rsp.rec.source <= ERR_SRC_RAC;
+      err_rsp.rec.msg_type <= rsp_in.hdr.msg_type;
+      err_rsp.rec.src_node <= rsp_in.hdr.src;
+      err_rsp.rec.core <= rsp_in.hdr.tag.entry[RAC_W-1-:CORE_W];
+      err_rsp.rec.addr <= rsp_in.hdr.addr;
     end
   end
 

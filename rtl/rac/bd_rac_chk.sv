@@ -20,9 +20,10 @@ module bd_rac_chk
     input logic rsv_grant,
     input logic wr_valid,
     input logic [NUM_RAC-1:0] rac_filling,
-    input logic err_valid,
-    input err_src_e err_source,
-    input syndrome_e err_syndrome
+    input logic err_dat_valid,
+    input err_rec_t err_dat_rec,
+    input logic err_rsp_valid,
+    input err_rec_t err_rsp_rec
 );
 
   // fill passes seen installed, per entry, so an Unblock can be matched to one
@@ -111,9 +112,13 @@ module bd_rac_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     (fill_valid != '0) |-> out_seen_q[fill_pass.rac]);
 
-  a_err_source :
+  a_err_dat_source :
   assert property (@(posedge clk) disable iff (!rst_n)
-    err_valid |-> err_source == ERR_SRC_RAC && err_syndrome != SYN_NONE);
+    err_dat_valid |-> err_dat_rec.source == ERR_SRC_RAC && err_dat_rec.syndrome != SYN_NONE);
+
+  a_err_rsp_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    err_rsp_valid |-> err_rsp_rec.source == ERR_SRC_RAC && err_rsp_rec.syndrome != SYN_NONE);
 
 endmodule
 
@@ -137,7 +142,8 @@ bind bd_rac bd_rac_chk u_bd_rac_chk (
     .rsv_grant(rsp.rsv_grant),
     .wr_valid(rsp.wr_valid),
     .rac_filling(wake.rac_filling),
-    .err_valid(err.valid),
-    .err_source(err.rec.source),
-    .err_syndrome(err.rec.syndrome)
+    .err_dat_valid(err_dat.valid),
+    .err_dat_rec(err_dat.rec),
+    .err_rsp_valid(err_rsp.valid),
+    .err_rsp_rec(err_rsp.rec)
 );

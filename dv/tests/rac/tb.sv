@@ -24,7 +24,8 @@ module tb;
   bd_fab_rx_if dat_in ();
   bd_rsp_if rsp ();
   bd_wake_if wake ();
-  bd_err_if err ();
+  bd_err_if err_dat ();
+  bd_err_if err_rsp ();
 
   bd_rac dut (
       .clk(clk),
@@ -38,7 +39,8 @@ module tb;
       .dat_in(dat_in),
       .rsp(rsp),
       .wake(wake),
-      .err(err)
+      .err_dat(err_dat),
+      .err_rsp(err_rsp)
   );
 
   int errors = 0;
@@ -327,30 +329,29 @@ module tb;
     syn_bit = 1 << int'(s);
   endfunction
 
-  always @(posedge clk) begin
-    if (rst_n && err.valid) begin
-      int hit;
-      hit = -1;
-      err_count++;
-      foreach (exp_err[i]) begin
-        if (exp_err[i].addr == err.rec.addr && exp_err[i].msg_type == err.rec.msg_type &&
-            (exp_err[i].allowed & syn_bit(
-                err.rec.syndrome
-            )) != 0) begin
-          hit = i;
-          break;
-        end
+  task automatic take_err(input err_rec_t rec);
+    int hit;
+    hit = -1;
+    err_count++;
+    foreach (exp_err[i]) begin
+      if (exp_err[i].addr == rec.addr && exp_err[i].msg_type == rec.msg_type &&
+          (exp_err[i].allowed & syn_bit(
+              rec.syndrome
+          )) != 0) begin
+        hit = i;
+        break;
       end
-      if (err.rec.source != ERR_SRC_RAC) fail("error record from the wrong source");
-      if (hit < 0)
-        fail($sformatf(
-             "unexpected error syndrome %0d type %0d addr %h",
-             err.rec.syndrome,
-             err.rec.msg_type,
-             err.rec.addr
-             ));
-      else exp_err.delete(hit);
     end
+    if (rec.source != ERR_SRC_RAC) fail("error record from the wrong source");
+    if (hit < 0)
+      fail($sformatf(
+           "unexpected error syndrome %0d type %0d addr %h", rec.syndrome, rec.msg_type, rec.addr));
+    else exp_err.delete(hit);
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && err_dat.valid) take_err(err_dat.rec);
+    if (rst_n && err_rsp.valid) take_err(err_rsp.rec);
   end
 
   task automatic expect_err(input line_addr_t addr, input msg_type_e msg_type, input int allowed);
@@ -841,7 +842,7 @@ module tb;
 
     // idle: nothing moves
     wait_cycles(10);
-    if (req_out.valid || rsp_out.valid || err.valid || wake.rac_filling != '0)
+    if (req_out.valid || rsp_out.valid || err_dat.valid || err_rsp.valid || wake.rac_filling != '0)
       fail("outputs active with no traffic");
 
     // GetS with no victim, no readers: request straight from the event
@@ -898,6 +899,25 @@ module tb;
     t = plain(21, MSG_UPG, 40'h44_4444_4440);
     t.faults = 8;
     run_txn(t);
+    wait_idle();
+
+    // bad answers on both ports in consecutive cycles: every one is reported
+    begin
+      int burst_start;
+      burst_start = err_count;
+      for (int k = 0; k < 16; k++) begin
+        line_addr_t a;
+        a = 40'h0b_ad00_0000 + line_addr_t'(k);
+        expect_err(a, MSG_DATA, syn_bit(SYN_NO_ENTRY));
+        send_dat(answer_hdr(MSG_DATA, 50, 4'd1, 4'd0, a, GRANT_E), rand_line(), 1'b0, 2);
+        a = 40'h0b_ad10_0000 + line_addr_t'(k);
+        expect_err(a, MSG_NACK, syn_bit(SYN_NO_ENTRY));
+        send_rsp(answer_hdr(MSG_NACK, 51, 4'd1, 4'd0, a, GRANT_NONE), 2);
+      end
+      wait_cycles(40);
+      if (err_count - burst_start != 32)
+        fail($sformatf("%0d of 32 bad answers in a burst were reported", err_count - burst_start));
+    end
     wait_idle();
 
     // Data and Nack for one attempt in one cycle: the Data wins

@@ -149,8 +149,9 @@ changed under it. A pass in P1 whose set matches a pass in P2, P3 or P4 is held 
 pipeline behind it stalls until the set is clear, because the lock and
 write-back buffer state it sees may not yet include the effect of the older
 pass. The directory register file is written in P2 and read in P0, so passes
-to the same set in flight are bypassed from the P2 write. A tag write (fill
-only) takes the next cycle's read slot.
+to the same set in flight are bypassed from the P2 write. A fill writes its
+set's tags in its own P2 cycle, from the P2 registers, in place of that
+cycle's P0 read, so P0 is closed in that cycle.
 
 Pass decode in P2
 -----------------
@@ -292,8 +293,9 @@ P2, and only the RAC watches it, for ``EVT_MISS``.
      - trk, rac, wbb
      - tracker: victim lock released; RAC: victim out
    * - ``EVT_FILL_DONE``
-     - trk, rac
-     - RAC: Unblock; tracker: readers await GrantAck
+     - trk, rac, addr, way
+     - RAC: Unblock; tracker: readers await GrantAck, release records stop
+       waiting for the fill
    * - ``EVT_WB_DONE``
      - addr, cores (the writing core)
      - ingress: next SRSP message of that core may go
@@ -421,6 +423,13 @@ Nack starts a backoff drawn from a 16-bit LFSR in a window that starts at
 ``ESC_THRESHOLD`` attempts the escalation flag is set and the window stays at
 the base.
 
+Entry r holds the current request of tracker entry r and, separately, what is
+left of its previous one once that request's fill has been loaded: the tag
+for its Unblock, whether its fill is done, and the readers still to be served
+from line buffer r. The two lists of readers (those merged on the current
+request, and those of the previous one still to be served) are kept apart.
+Every status the RAC gives the tracker refers to the current request.
+
 Requests
 ~~~~~~~~
 
@@ -428,58 +437,59 @@ A miss is offered to the fabric in the cycle the bank decides it. Besides its
 registered event, every bank presents its P2 decision unregistered on a second
 ``bd_evt_if`` (``p2_evt``), of which the RAC uses only ``EVT_MISS``. When a
 bank's P2 decides ``EVT_MISS`` for entry r, no entry of the RAC is waiting to
-send, and r has no reader left to serve from its line buffer, the RAC offers
-the request with generation ``gen + 1``, attempt 0 and the escalation flag set
-only if ``ESC_THRESHOLD`` is 0. The lowest bank goes first when several misses
-are decided in one cycle. The fabric out forms the CRC in the same cycle and
-loads the REQ port register (see `Fabric ports`_), so the request is on the
-port in the cycle after P2. In that cycle the registered ``EVT_MISS`` sets up
-the entry, in ``R_WAIT`` if its request was taken and in ``R_SEND``
-otherwise. Entries in ``R_SEND``, and entries whose backoff has ended, are
-offered round-robin from registered state and take the same port register or
-its queue.
+send, and the previous request of r has no reader left to serve, the RAC
+offers the request with generation ``gen + 1``, attempt 0 and the escalation
+flag set only if ``ESC_THRESHOLD`` is 0. The lowest bank goes first when
+several misses are decided in one cycle. The fabric out forms the CRC in the
+same cycle and loads the REQ port register (see `Fabric ports`_), so the
+request is on the port in the cycle after P2. In that cycle the registered
+``EVT_MISS`` sets up the entry, in ``R_WAIT`` if its request was taken and in
+``R_SEND`` otherwise. Entries in ``R_SEND``, and entries whose backoff has
+ended, are offered round-robin from registered state and take the same port
+register or its queue. A request of r is sent only once the previous
+request's readers have been served, so line buffer r is never written while a
+reader still needs the old line.
 
 Answers
 ~~~~~~~
 
-The fabric in registers every inbound message, so an answer reaches the RAC
-one cycle after the port. The checks (entry in use, generation and attempt,
-address, state, grant fitting the request) read the fields of entry r through
-the one-hot decode of the tag's entry field.
+A Data answer is checked in the cycle it is on the DAT port (cycle D), in
+parallel with the port checks of the fabric in: entry in ``R_WAIT``,
+generation and attempt, address, and a grant that fits the request. The
+checks read the fields of entry r through the one-hot decode of the tag's
+entry field. Whether the direct path may take the answer is decided in the
+same cycle (victim out, no previous fill of r still loaded), and both results
+are registered with the message. In cycle D + 1 the answer is taken when the
+port checks and the RAC checks passed and no other answer for r was taken in
+cycle D. Any other Data writes nothing and is dropped, logged and counted.
+Nack and GrantX are checked in the cycle after the port, from the fabric-in
+register.
 
-A Data answer takes the direct path when all of these hold in the cycle it is
-in the fabric-in register:
+A Data answer that is taken goes the direct path when, in cycle D + 1, the
+fill register of the line's bank is empty, the fill engine's stage B is
+empty, and the RAC's reservation for the owner's core is granted (all three
+from registers). Then, in cycle D + 1:
 
-.. list-table::
-   :header-rows: 1
+* the owner's response line is written into its core's response buffer, and
+  the egress presents its beat 0 in that cycle if the core has no older line
+  waiting
+* ``PASS_FILL`` is offered to the line's bank with the line, its poison bit,
+  the way, the grant, and as ``cores`` the owner and the readers merged so
+  far, and is loaded into the bank's fill register if P0 does not take it
+* the line is written into line buffer r
+* the request's tag is kept for the Unblock, and the entry's current request
+  is free
 
-   * - Condition
-     - Reason
-   * - the victim is out (``EVT_MISS`` without a victim, or ``EVT_EVICT_DONE``
-       seen)
-     - the way must be free before the fill pass
-   * - the entry's previous fill has finished (Unblock sent, readers served)
-     - the Unblock tag and the serve list are kept once per entry
-   * - the fill register of the line's bank and the engine's stage B are
-       empty at the start of the cycle
-     - one fill pass per bank and one response write per cycle
-   * - the RAC's reservation for the owner's core is granted in that cycle
-     - the line is written into the response buffer in that cycle
+The owner's response is DataS if a reader has merged by then or the grant is
+S, DataE for a single reader granted E, and DataM for GetX and Upg. Both
+beats carry the answer's poison bit. A fill register is offered to P0 from
+the cycle after it is loaded, and fills outrank every other source of the
+bank.
 
-Then, in that same cycle, the owner's response line is written into its
-core's response buffer, the line is written into line buffer r, and
-``PASS_FILL`` (line, way, grant, and the owner and the readers merged so far
-as ``cores``) is loaded into the fill register of the line's bank. The
-response is DataS if a reader has merged by then or the grant is S, DataE for
-a single reader granted E, and DataM for GetX and Upg. The fill register is
-offered to P0 from the next cycle, ahead of every other source of that bank,
-and enters P0 in the cycle the owner's first beat is on the core port unless
-that bank's P0 is closed (tag write or P1 hold). The entry's tag is kept for
-the Unblock and its request side is free.
-
-Otherwise the line is written into line buffer r and the fill engine takes
-it. Stage A reserves a response line for the owner and reads the buffer. Stage
-B writes the owner's response and offers ``PASS_FILL`` in the same cycle, and
+Otherwise the answer is written into line buffer r with its poison bit, and
+the fill engine takes it. Stage A takes an owner only once its victim is out,
+then reserves a response line for the owner and reads the buffer. Stage B
+writes the owner's response and offers ``PASS_FILL`` in the same cycle, and
 writes only when the bank takes the pass, so the fill enters P0 no later than
 the owner's first beat. A GrantX always takes the engine, without a buffer
 read. Stage A does not try in a cycle in which a Data answer is in the
@@ -489,30 +499,26 @@ home) fills the reserved way with data.
 Readers
 ~~~~~~~
 
-``EVT_MERGE`` adds a reader to the owner's list while the owner's merges are
-open. They close in the cycle after the owner's response is written or its
-fill pass is taken, whichever comes first, because the owner's response (DataE
-or DataS) and the sharers in the fill pass are fixed then. A merge that
-arrives after that is refused and the tracker replays the reader. The readers
-are served from line buffer r in merge order by the fill engine, with DataS,
-after the owner's response. A reader merged in the cycle the Data answer is in
-the fabric-in register is in the fill pass and makes the owner's response
-DataS.
-
-The line buffer, once written, is read only for readers, so no reader holds
-back the owner's response or its fill pass.
+``EVT_MERGE`` adds a reader to the current request's list while its merges
+are open. They close in the cycle after the owner's response is written or
+its fill pass is taken, whichever comes first, because the owner's response
+(DataE or DataS) and the sharers in the fill pass are fixed then. A merge that
+arrives after that is refused and the tracker replays the reader. When the
+fill is loaded the list becomes the previous request's serve list. The fill
+engine serves it from line buffer r in merge order, with DataS and the line's
+poison bit, after the owner's response. A reader merged by the cycle the Data
+answer is in the fabric-in register is in the fill pass and makes the owner's
+response DataS.
 
 Unblock and reuse
 ~~~~~~~~~~~~~~~~~
 
-``rac_filling`` is set from the cycle after the data is in the fabric-in
-register until ``EVT_FILL_DONE``. Unblock is sent at ``EVT_FILL_DONE``, with
-the tag kept at the fill. The entry's request side can take the next miss of
-tracker entry r as soon as the fill is loaded or taken, and that miss is sent
-once r's readers are served. Its own fill waits until the previous Unblock has
-left.
+Unblock is sent at ``EVT_FILL_DONE`` with the tag kept at the fill. The next
+request of r can be taken as soon as the fill is loaded. Its own fill waits
+until the previous Unblock has left.
 
-The RAC reports to the tracker through ``bd_wake_if``:
+The RAC reports to the tracker through ``bd_wake_if``. All three signals are
+registered and refer to the current request of the entry.
 
 .. list-table::
    :header-rows: 1
@@ -522,7 +528,8 @@ The RAC reports to the tracker through ``bd_wake_if``:
      - Cleared
    * - ``rac_filling[r]``
      - the cycle after a Data or GrantX answer for r is taken
-     - the cycle after ``EVT_FILL_DONE`` for r
+     - the cycle after ``EVT_FILL_DONE`` for r, or after the next
+       ``EVT_MISS`` for r, whichever comes first
    * - ``rac_served[t]``
      - the cycle after the RAC writes the response line of tracker entry t
        (owner or reader)
@@ -532,7 +539,9 @@ The RAC reports to the tracker through ``bd_wake_if``:
        taken
      - the cycle after the next ``EVT_MISS`` for r
 
-All three are registered.
+A new request of r is therefore remote from its ``EVT_MISS`` until its own
+answer arrives, whatever the previous request's fill is doing. The previous
+fill's lock is held by the release record of the tracker (see `Tracker`_).
 
 Cases at the fill
 ~~~~~~~~~~~~~~~~~
@@ -549,14 +558,18 @@ to this cluster for the line was answered. A forward or Inv for the line in
 the cycle of the fill can therefore only be a duplicate, which the sequence
 window drops, or a message sent after the Unblock. The Unblock leaves after
 ``EVT_FILL_DONE``, and by then the line is locked by the owner or its release
-record (see `Tracker`_) and by every reader still awaiting its GrantAck. The
-forward is told ``FWDR_WAIT`` and is served when the last lock is released.
-Fills outrank forwards in P0, so a forward for the line issued in the same
-cycle as the fill pass goes behind it.
+record and by every reader still awaiting its GrantAck. The forward is told
+``FWDR_WAIT`` and is served when the last lock is released. Fills outrank
+forwards in P0, so a forward for the line issued in the same cycle as the
+fill pass goes behind it.
 
 When the owner's core has no free response line, the answer takes the engine.
 ``rac_filling`` is set as on the direct path, so the line is local, and the
 fill pass waits with the owner's response until stage A gets a line.
+
+A victim that is not out keeps the answer in line buffer r, whatever the
+response buffer holds. The owner's core cannot have the line yet, so its
+GrantAck cannot be queued ahead of its snoop response for the victim.
 
 Write-back buffer
 -----------------
@@ -592,9 +605,10 @@ blocks the core's requests to the others. A request is checked (opcode, ID
 in use) in the cycle after it is taken at the port, against the tracker's
 registered state. A request whose entry awaits its GrantAck is held in the
 port register until the GrantAck is taken, and so is a request for the line
-that its entry's release record still holds (see `Tracker`_). Each bank picks round-robin among
-the eight cores' queues for it. With the bank's queues empty the request goes
-from the port register straight into P0, in the cycle after it was taken.
+that its entry's release record still holds (see `Tracker`_). Each bank picks
+round-robin among the eight cores' queues for it. With the bank's queues
+empty the request goes from the port register straight into P0, in the cycle
+after it was taken.
 
 Each core's SRSP messages are queued and retire in arrival order. WbData beats
 are assembled into a line and offered to the bank as ``PASS_WB``. A snoop
@@ -604,8 +618,11 @@ is offered to the tracker in the cycle it is taken at the port, and is queued
 only if the tracker does not take it then.
 
 Each core's response buffer holds four lines. Slots leave in the order their
-lines were written, two beats a line, and a line written in one cycle is on
-the port from the next.
+lines were written, two beats a line. Among lines written in one cycle the
+RAC's is the oldest, then the banks' in bank order. A line is on the port from
+the cycle after it is written, except a line the RAC writes while its core has
+no written line waiting: its beat 0 is on the port in the cycle it is written.
+If that beat is taken, the slot goes on with beat 1.
 
 Response reservations
 ~~~~~~~~~~~~~~~~~~~~~
@@ -628,17 +645,21 @@ on a reservation made in the same cycle.
    * - bank b
      - ``rsv_valid``, ``rsv_core`` in cycle t
      - ``rsv_grant``, ``rsv_slot`` registered, valid in t + 1 only; the slot
-       is reserved from t + 1. The requests of one cycle are served after the
-       RAC's, lower bank first
+       is reserved from t + 1
 
-The egress also gives every writer ``rsp_full``, one bit per core, set when
-the core had no free slot at the start of the cycle.
+The banks' requests of one cycle are served after the RAC's, from the slots
+that are left. Requests for the same core are served in round-robin order of
+the banks, with one pointer per core that moves past each bank it serves. The
+egress also gives every writer ``rsp_full``, one bit per core, set when the
+core had no free slot at the start of the cycle.
 
 A bank asks for at most one slot a cycle, for the first of these:
 
-1. the pass in P1, if it may need a line and holds no slot
-2. the write-back waiting at P0, if it holds no slot
-3. the pass issued in P0 this cycle, if it may need a line
+1. the write-back waiting at P0 that holds no slot, in every second cycle it
+   waits (a toggle per bank)
+2. the pass in P1, if it may need a line and holds no slot
+3. the write-back waiting at P0 that holds no slot
+4. the pass issued in P0 this cycle, if it may need a line
 
 A request pass (new or replay) and ``PASS_SNPDONE`` may need a line. They
 issue without a slot and are not picked while ``rsp_full`` is set for their
@@ -656,8 +677,10 @@ Fabric ports
 
 Inbound messages are checked in the cycle they arrive and registered with the
 check result. The registered messages go to their units in the next cycle.
-Inbound RSP and DAT are always ready once the fabric side is open. FWD is
-ready when the forward handler has a free entry.
+The DAT port's message is also given to the RAC in the cycle it arrives,
+unchecked (``dat_port``), so that the RAC's own checks run in parallel with
+the port checks. Inbound RSP and DAT are always ready once the fabric side is
+open. FWD is ready when the forward handler has a free entry.
 
 Outbound messages are arbitrated round-robin per vnet, stamped with the
 source node and CRC, and leave from a port register. The REQ vnet has a
@@ -719,9 +742,10 @@ and answers a WbAck (``top_hit_throughput`` reports read hits and hits with
 Remote reads are limited by the 64 transaction IDs of the cluster: at 0.5 line
 a cycle each ID must turn around in 128 cycles. The fabric round trip is 120
 cycles at the ports (``interface.rst``), and the core spends two more from
-its first beat to its GrantAck, so the block has 6. The table follows one
-remote read at no load, with the request taken at the core port in cycle 0
-and the home answering 120 cycles after its GetS.
+its first beat to its GrantAck, which leaves the block 6. It takes 5, so one
+lost cycle per read is absorbed. The table follows one remote read at no
+load, with the request taken at the core port in cycle 0 and the home
+answering 120 cycles after its GetS.
 
 .. list-table::
    :header-rows: 1
@@ -741,32 +765,49 @@ and the home answering 120 cycles after its GetS.
      - GetS on the REQ port and taken; ``EVT_MISS`` seen by the tracker and
        RAC; the pass gives its slot back later in P4
    * - 124
-     - Data on the DAT port, checked and registered
+     - Data on the DAT port; port checks and RAC checks, both registered
    * - 125
-     - RAC checks, slot granted; owner's line written into the response
-       buffer and line buffer, fill register loaded
+     - slot granted; owner's line written into the response buffer and beat 0
+       on the core RSP port; ``PASS_FILL`` in P0; line written into the line
+       buffer
    * - 126
-     - beat 0 on the core RSP port; ``PASS_FILL`` in P0
-   * - 127
      - beat 1; fill in P1
-   * - 128
+   * - 127
      - GrantAck taken, and the next request on that ID taken into the port
-       register; fill in P2
-   * - 129
+       register; fill in P2, its tag written in that cycle
+   * - 128
      - entry idle, line lock in its release record; ``EVT_FILL_DONE`` seen;
        the next request enters P0 (cycle 1 of the next read)
-   * - 130
+   * - 129
      - Unblock offered to the RSP vnet, release record free to hand the line
        on
-   * - 131
+   * - 130
      - Unblock on the RSP port
 
 The block's own cycles are 3 from the request leaving the port register to
-the GetS on the port, 2 from the Data to the first beat, and 1 from the
+the GetS on the port, 1 from the Data to the first beat, and 1 from the
 GrantAck to the next request leaving the port register, so an ID turns around
-in 128 cycles. A second miss decided in the same cycle in another bank, or a
-second Data answer for the same bank in the next cycle, takes a cycle or the
-fill engine's three more. These are limits of the implementation.
+in 127 cycles. A fill writes its tag in its own P2, which is the GrantAck's
+cycle, so the next request of the same ID finds P0 open even in the fill's
+bank.
+
+These cases cost a read more cycles. They are limits of the implementation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Cost
+   * - a second miss decided in the same P2 cycle in another bank
+     - 2 cycles (sent from ``R_SEND``), and so is a miss decided while any
+       entry waits to send
+   * - a Data answer that finds its bank's fill register loaded (the fourth of
+       four answers to one bank in consecutive cycles)
+     - 3 cycles (fill engine)
+   * - the owner's core has a line waiting in its response buffer
+     - 1 cycle or more (beat 0 from the buffer)
+   * - the fill's bank closes P0 in the Data's cycle
+     - none for the owner; the fill waits in the fill register
 
 The write-back buffer frees an entry only at its WbAck, about one fabric round
 trip after the PutM, so its 16 entries carry about 0.13 dirty evictions a

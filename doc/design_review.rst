@@ -285,3 +285,100 @@ went through the same review.
        live entry holding that line. A miss re-offers the forward, which then
        finds the line gone and answers NackSD.
      - ``wbb``, ``fwd``
+
+Review of the remote path
+-------------------------
+
+These rows come from a review of the remote path that turns an ID around
+within 128 cycles (``design.rst``, sections Tracker, Remote access cache, Core
+ingress and egress, Fabric ports and Budgets). Rows whose fix is in the
+tracker, the egress or the banks are open until those parts are built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RF-01
+     - The owner's GrantAck frees entry r while its fill is held in P1. The
+       next request of r misses on another line, still reads as filling from
+       the old fill, looks local, and a FwdGetX for the new line waits
+       forever while the home holds r's GetS.
+     - serious
+     - ``rac_filling``, ``rac_served`` and ``rac_merge_closed`` refer to the
+       current request only, so a new request is remote from its
+       ``EVT_MISS``. The old fill's lock is held by the release record.
+     - ``rac`` (open)
+   * - RF-02
+     - A reader of the previous request waits for a full response buffer.
+       The next request of r is mergeable, a new reader joins the same list
+       behind it, and r's GetS waits for a reader that waits for r's Data.
+     - serious
+     - The readers of the current request and those left from the previous
+       one are separate lists. The next GetS of r waits only for the old
+       list, which drains as its core takes its lines.
+     - ``rac`` (open)
+   * - RF-03
+     - The Data arrives while a dirty victim waits for a write-back buffer
+       entry. The engine fills the victim's way before the victim is out.
+     - serious
+     - Stage A takes an owner only once its victim is out, as the direct
+       path does.
+     - ``rac`` (victim after the data), ``bd_rac_chk`` ``a_fill_after_victim``
+   * - RF-04
+     - A duplicated older Data, or one that failed its CRC, takes the direct
+       path and is written to the core and installed.
+     - serious
+     - The port checks and the RAC checks are conditions of both paths. A
+       failing answer writes nothing and is dropped, logged and counted.
+     - ``rac`` (fault phases), ``top_faults``
+   * - RF-05
+     - A poisoned Data reaches the core and the array as good data.
+     - serious
+     - The poison bit goes with the line into the line buffer, the fill pass
+       and every response made from it.
+     - ``top_ecc``
+   * - RF-06
+     - A Data answer lost on the fabric leaves its request waiting forever.
+     - serious
+     - None in the block. The specified fabric delivers every message, and
+       the testbench's faults are copies added to the traffic. Listed in
+       ``known_issues.rst``.
+     - ``top_faults``
+   * - RF-07
+     - A write-back waiting at P0 never gets to ask for a slot while every
+       cycle has a P1 pass without one, and the core's later snoop responses
+       and GrantAcks wait behind it.
+     - serious
+     - The write-back asks first in every second cycle it waits.
+     - open
+   * - RF-08
+     - Requests of one core to a higher bank lose every slot to a lower bank
+       that keeps the core's buffer full, and retry without bound.
+     - serious
+     - The banks' asks for one core are served round-robin, with a pointer
+       per core.
+     - open
+   * - RF-09
+     - With 6 block cycles there is no slack. A fill's tag write in the
+       cycle after its P2 closes P0 for the next request of the same ID in
+       the same bank, and an answer after another for the same bank takes
+       the engine, so the mean turnaround exceeds 128 cycles.
+     - serious
+     - Beat 0 is presented from the RAC's write in the Data's cycle after
+       the fabric in, the fill enters P0 in that cycle from registered
+       decisions, a fill writes its tags in its own P2, and each bank has a
+       fill register. The block takes 5 cycles. The remaining losses are
+       listed under Budgets, with the cost of a second miss in one cycle
+       corrected to 2 cycles.
+     - ``top_remote_bw`` (open)
+   * - RF-10
+     - ``EVT_FILL_DONE`` listed no address or way, which the release record
+       needs.
+     - minor
+     - The Events table lists addr and way for ``EVT_FILL_DONE``.
+     - ``tracker`` (open)

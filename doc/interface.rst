@@ -466,17 +466,17 @@ load, with the fabric ports ready, the block adds these cycles around it:
      - 4
    * - Data presented on ``fab_dat_in``
      - beat 0 presented on ``core_rsp``
-     - 2
+     - 1
    * - GrantAck taken on ``core_srsp``
      - a request on the same ID taken on ``core_req``
      - 0 (the same cycle)
 
 A core that takes beat 1 in the cycle after beat 0, sends its GrantAck in the
 cycle after beat 1, and offers its next request on that ID with the GrantAck
-therefore turns each ID around in 128 cycles, and the 64 IDs of the cluster
-carry 0.5 line a cycle. A GrantAck that follows a WbData of the same core
-still waiting to be written, and a request whose bank queue is full, take
-longer.
+therefore turns each ID around in 127 cycles, and the 64 IDs of the cluster
+carry more than 0.5 line a cycle. A GrantAck that follows a WbData of the same
+core still waiting to be written, a request whose bank queue is full, and a
+Data answer for a core with an older response still waiting take longer.
 
 Rules of the home
 -----------------

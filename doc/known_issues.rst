@@ -65,6 +65,10 @@ Design weaknesses
        second update.
      - The data still leaves poisoned and the error is logged, but that
        line's directory poison bit is not set.
+   * - A request whose only answer is lost or corrupted on the fabric waits
+       forever.
+     - The RAC has no answer timeout. The specified fabric delivers every
+       message, and the testbench's faults are copies added to the traffic.
    * - The home's replay check (rule 8 of ``interface.rst``) compares 4-bit
        attempt numbers within half their range.
      - A replayed request more than eight attempts old can be taken as new.

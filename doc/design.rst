@@ -437,8 +437,8 @@ A miss is offered to the fabric in the cycle the bank decides it. Besides its
 registered event, every bank presents its P2 decision unregistered on a second
 ``bd_evt_if`` (``p2_evt``), of which the RAC uses only ``EVT_MISS``. When a
 bank's P2 decides ``EVT_MISS`` for entry r, no entry of the RAC is waiting to
-send, and the previous request of r has no reader left to serve, the RAC
-offers the request with generation ``gen + 1``, attempt 0 and the escalation
+send, and the previous request of r is finished (its fill done, its Unblock
+sent and its readers served), the RAC offers the request with generation ``gen + 1``, attempt 0 and the escalation
 flag set only if ``ESC_THRESHOLD`` is 0. The lowest bank goes first when
 several misses are decided in one cycle. The fabric out forms the CRC in the
 same cycle and loads the REQ port register (see `Fabric ports`_), so the
@@ -446,9 +446,9 @@ request is on the port in the cycle after P2. In that cycle the registered
 ``EVT_MISS`` sets up the entry, in ``R_WAIT`` if its request was taken and in
 ``R_SEND`` otherwise. Entries in ``R_SEND``, and entries whose backoff has
 ended, are offered round-robin from registered state and take the same port
-register or its queue. A request of r is sent only once the previous
-request's readers have been served, so line buffer r is never written while a
-reader still needs the old line.
+register or its queue. A request of r is sent only once the previous request
+is finished, so line buffer r is never written while a reader still needs the
+old line, and no message about a line leaves before that line's Unblock.
 
 Answers
 ~~~~~~~
@@ -465,9 +465,10 @@ cycle D. Any other Data writes nothing and is dropped, logged and counted.
 Nack and GrantX are checked in the cycle after the port, from the fabric-in
 register.
 
-A Data answer that is taken goes the direct path when, in cycle D + 1, the
-fill register of the line's bank is empty, the fill engine's stage B is
-empty, and the RAC's reservation for the owner's core is granted (all three
+The RAC asks for a slot of the owner's core in cycle D, from the message on
+the port, and holds it into cycle D + 1. A Data answer that is taken goes the
+direct path when, in cycle D + 1, the fill register of the line's bank is
+empty, the fill engine's stage B is empty, and the slot was granted (all three
 from registers). Then, in cycle D + 1:
 
 * the owner's response line is written into its core's response buffer, and
@@ -492,8 +493,9 @@ then reserves a response line for the owner and reads the buffer. Stage B
 writes the owner's response and offers ``PASS_FILL`` in the same cycle, and
 writes only when the bank takes the pass, so the fill enters P0 no later than
 the owner's first beat. A GrantX always takes the engine, without a buffer
-read. Stage A does not try in a cycle in which a Data answer is in the
-fabric-in register. A Data answer to an Upg (the Upg lost its race at the
+read. Stage A does not try in a cycle in which a Data answer is on the DAT
+port, and a slot asked for in that cycle is given back in the next if the
+answer does not take the direct path. A Data answer to an Upg (the Upg lost its race at the
 home) fills the reserved way with data.
 
 Readers
@@ -514,8 +516,9 @@ Unblock and reuse
 ~~~~~~~~~~~~~~~~~
 
 Unblock is sent at ``EVT_FILL_DONE`` with the tag kept at the fill. The next
-request of r can be taken as soon as the fill is loaded. Its own fill waits
-until the previous Unblock has left.
+miss of r can be decided as soon as the fill is loaded, and its request is
+sent once the previous request is finished (see `Requests`_). At no load the
+Unblock leaves before the next miss of the same entry reaches P2.
 
 The RAC reports to the tracker through ``bd_wake_if``. All three signals are
 registered and refer to the current request of the entry.

@@ -15,15 +15,17 @@ Targets and tests
 
    * - Item
      - Reason
-   * - Remote reads reach 0.463 line per cycle against 0.5 (``top_remote_bw``,
+   * - Remote reads reach 0.470 line per cycle against 0.5 (``top_remote_bw``,
        marked ``known``).
-     - Two attempts were made. The block adds about 12 cycles to the
-       120-cycle round trip against a budget of 8: request to the fabric REQ
-       port takes about 7 cycles, and DAT to the first beat about 5, because
-       a GetS fill still reads the RAC line buffer so that readers merged in
-       the cycle the data arrives are served. The testbench itself spends
-       about 124 of the 128 cycles an ID may take, so the budget leaves
-       almost no room.
+     - The RAC and fabric ports of the remote path in ``design.rst`` are
+       built: a miss is on the REQ port in the cycle after its P2, and a Data
+       answer's beat 0 two cycles after the DAT port. The tracker still frees
+       an entry through its release pipeline after ``EVT_FILL_DONE``, which
+       adds about six cycles from the GrantAck to the next request's P0, and
+       the egress does not yet present beat 0 in the RAC's write cycle. Both
+       are specified and not built. The testbench's streams put the same
+       request of all eight cores into one set of one bank, so passes also
+       wait in P1 for each other.
    * - Layout signs off for ``bd_wbb`` only (``make pnr``).
      - Two attempts were made on ``bd_bank``. The second routes with no DRC
        violation and meets setup at both corners and hold at the slow corner,

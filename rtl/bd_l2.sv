@@ -148,6 +148,7 @@ module bd_l2
   bd_fab_rx_if to_fwd ();
   bd_fab_rx_if to_rac_rsp ();
   bd_fab_rx_if to_rac_dat ();
+  bd_fab_rx_if rac_dat_port ();
   bd_fab_rx_if to_wbb ();
   bd_fab_rx_if to_ctl ();
 
@@ -250,6 +251,7 @@ module bd_l2
       .req_out(rac_req),
       .rsp_out(rac_rsp),
       .rsp_in(to_rac_rsp),
+      .dat_port(rac_dat_port),
       .dat_in(to_rac_dat),
       .rsp(rsp_wr[RAC_RSP_WRITER]),
       .wake(wake.rac),
@@ -306,6 +308,7 @@ module bd_l2
       .to_fwd(to_fwd),
       .to_rac_rsp(to_rac_rsp),
       .to_rac_dat(to_rac_dat),
+      .dat_port(rac_dat_port),
       .to_wbb(to_wbb),
       .to_ctl(to_ctl),
       .err_fwd(err[ERR_FAB_FWD]),

@@ -8,3 +8,5 @@ lint_off -file "*dv/models/*"
 // records keep the core and the full header, and each receiver reads the fields it needs
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/bd_snp_if.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/bd_fab_rx_if.sv"
+// the tracker takes its GrantAck early from rac_served, which the RAC already drives
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/bd_wake_if.sv" -match "*rac_served*"

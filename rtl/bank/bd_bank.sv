@@ -532,6 +532,10 @@ module bd_bank
     if (p2_valid_q) evt.evt <= dec_evt;
   end
 
+  // the RAC sends a miss to the fabric from this cycle's decision
+  assign evt.p2_valid = p2_valid_q && dec_evt_valid;
+  assign evt.p2_evt = dec_evt;
+
   // A write to a way drops any poison update still pending for it, because
   // the poison belongs to the data that was there when the error was found.
   assign poison_kill_pend = p2_data_wr && p2_set == addr_set(

@@ -7,6 +7,9 @@ interface bd_rac_ans_if;
   grant_e dat_grant;
   line_t dat_data;
   logic dat_poison;
+  logic dat_fast;
+  logic dat_port_valid;
+  core_t dat_port_core;
   logic rsp_grant;
   logic rsp_nack;
   logic [NUM_RAC-1:0] rsp_hot;
@@ -17,6 +20,9 @@ interface bd_rac_ans_if;
       output dat_grant,
       output dat_data,
       output dat_poison,
+      output dat_fast,
+      output dat_port_valid,
+      output dat_port_core,
       output rsp_grant,
       output rsp_nack,
       output rsp_hot
@@ -28,6 +34,9 @@ interface bd_rac_ans_if;
       input dat_grant,
       input dat_data,
       input dat_poison,
+      input dat_fast,
+      input dat_port_valid,
+      input dat_port_core,
       input rsp_grant,
       input rsp_nack,
       input rsp_hot

@@ -2,6 +2,7 @@
 interface bd_rac_fin_if;
   import bd_pkg::*;
   logic [NUM_RAC-1:0] active;
+  logic [NUM_RAC-1:0] busy;
   logic [NUM_RAC-1:0][GEN_W-1:0] gen;
   logic [NUM_RAC-1:0][ATTEMPT_W-1:0] attempt;
   line_addr_t [NUM_RAC-1:0] addr;
@@ -12,6 +13,7 @@ interface bd_rac_fin_if;
   logic [NUM_RAC-1:0] fill_hot;
   modport fill(
       output active,
+      output busy,
       output gen,
       output attempt,
       output addr,
@@ -23,6 +25,7 @@ interface bd_rac_fin_if;
   );
   modport user(
       input active,
+      input busy,
       input gen,
       input attempt,
       input addr,

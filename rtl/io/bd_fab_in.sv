@@ -19,6 +19,7 @@ module bd_fab_in
     bd_fab_rx_if.src to_fwd,
     bd_fab_rx_if.src to_rac_rsp,
     bd_fab_rx_if.src to_rac_dat,
+    bd_fab_rx_if.src dat_port,
     bd_fab_rx_if.src to_wbb,
     bd_fab_rx_if.src to_ctl,
     bd_err_if.src err_fwd,
@@ -219,6 +220,12 @@ module bd_fab_in
   end
 
   assign dat_ok = dat_syndrome_q == SYN_NONE;
+
+  // the RAC checks the message against its entry while the port checks run
+  assign dat_port.valid = fab_dat_in_valid && init.fabric_open;
+  assign dat_port.hdr = dat_msg.hdr;
+  assign dat_port.data = '0;
+  assign dat_port.poison = 1'b0;
 
   assign to_rac_dat.valid = dat_valid_q && dat_ok;
   assign to_rac_dat.hdr = dat_hdr_q;

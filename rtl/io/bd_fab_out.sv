@@ -38,21 +38,23 @@ module bd_fab_out
     stamp_msg.crc = crc_hdr(stamped);
   endfunction
 
-  // req vnet, one source
-  logic req_in_ready;
+  // req vnet, one source, through a port register
+  logic req_port_free;
+  logic req_direct;
   logic req_buf_valid;
-  logic req_bypass;
+  logic req_buf_in_ready;
   logic [FAB_MSG_W-1:0] req_buf_msg;
+  logic req_valid_q;
+  logic [FAB_MSG_W-1:0] req_msg_q;
   fab_msg_t req_msg;
 
   assign req_msg = stamp_msg(rac_req.hdr, own_node);
-  assign rac_req.ready = req_in_ready;
+  assign req_port_free = !req_valid_q || fab_req_out_ready;
 
-  // A request goes straight to the port when the buffer is empty and the port
-  // takes it, which saves a cycle on every miss. The buffer holds it otherwise.
-  assign req_bypass = rac_req.valid && !req_buf_valid && fab_req_out_ready;
-  assign fab_req_out_valid = req_buf_valid || rac_req.valid;
-  assign fab_req_out_msg = req_buf_valid ? req_buf_msg : req_msg;
+  // An offer goes straight into the port register, CRC and all, when nothing
+  // waits ahead of it. That saves a cycle on every miss.
+  assign req_direct = !req_buf_valid && req_port_free;
+  assign rac_req.ready = req_direct || req_buf_in_ready;
 
   bd_fifo #(
       .WIDTH(FAB_MSG_W),
@@ -60,17 +62,29 @@ module bd_fab_out
   ) u_req_buf (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(rac_req.valid && !req_bypass),
-      .in_ready(req_in_ready),
+      .in_valid(rac_req.valid && !req_direct),
+      .in_ready(req_buf_in_ready),
       .in_data(req_msg),
       .out_valid(req_buf_valid),
-      .out_ready(fab_req_out_ready),
+      .out_ready(req_port_free),
       .out_data(req_buf_msg),
       // verilator lint_off PINCONNECTEMPTY
       // the fill level is not needed, in_ready says enough
       .count()
       // verilator lint_on PINCONNECTEMPTY
   );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) req_valid_q <= 1'b0;
+    else if (req_port_free) req_valid_q <= req_buf_valid || rac_req.valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (req_port_free) req_msg_q <= req_buf_valid ? req_buf_msg : req_msg;
+  end
+
+  assign fab_req_out_valid = req_valid_q;
+  assign fab_req_out_msg   = req_msg_q;
 
   // rsp vnet: rac, forward handler, reset control
   logic [NUM_RSP_SRC-1:0] rsp_cand;

@@ -9,6 +9,7 @@ module bd_rac
     bd_fab_tx_if.src req_out,
     bd_fab_tx_if.src rsp_out,
     bd_fab_rx_if.dst rsp_in,
+    bd_fab_rx_if.dst dat_port,
     bd_fab_rx_if.dst dat_in,
     bd_rsp_if.writer rsp,
     bd_wake_if.rac wake,
@@ -34,6 +35,7 @@ module bd_rac
   bd_rac_check u_check (
       .clk(clk),
       .rst_n(rst_n),
+      .dat_port(dat_port),
       .rsp_in(rsp_in),
       .dat_in(dat_in),
       .state(state),
@@ -63,7 +65,7 @@ module bd_rac
   bank_evt_t ev[NUM_BANKS];
   logic [NUM_BANKS-1:0] fill_valid;
   logic fill_ready[NUM_BANKS];
-  pass_t fill_pass;
+  pass_t fill_pass[NUM_BANKS];
   // verilator lint_on UNUSEDSIGNAL
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_view
@@ -71,8 +73,8 @@ module bd_rac
     assign ev[b] = evt[b].evt;
     assign fill_valid[b] = fill[b].valid;
     assign fill_ready[b] = fill[b].ready;
+    assign fill_pass[b] = fill[b].pass;
   end
 
-  assign fill_pass = fill[0].pass;
 
 endmodule

@@ -7,7 +7,7 @@ module bd_rac_chk
     input bank_evt_t ev[NUM_BANKS],
     input logic [NUM_BANKS-1:0] fill_valid,
     input logic fill_ready[NUM_BANKS],
-    input pass_t fill_pass,
+    input pass_t fill_pass[NUM_BANKS],
     input logic req_valid,
     input logic req_ready,
     input fab_hdr_t req_hdr,
@@ -39,6 +39,21 @@ module bd_rac_chk
     end
   end
 
+  // victims seen out on the event buses, kept apart from the unit's own flags
+  logic [NUM_RAC-1:0] out_seen_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) out_seen_q <= '0;
+    else begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (ev_valid[b] && ev[b].kind == EVT_EVICT_DONE) out_seen_q[ev[b].rac] <= 1'b1;
+      end
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (ev_valid[b] && ev[b].kind == EVT_MISS) out_seen_q[ev[b].trk] <= !ev[b].victim_valid;
+      end
+    end
+  end
+
   // offers hold until taken
   a_req_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -52,20 +67,22 @@ module bd_rac_chk
       ub_hdr
   ));
 
-  a_fill_one_bank :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(fill_valid));
-
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_fill
     a_fill_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
       fill_valid[b] && !fill_ready[b] |=> fill_valid[b] && $stable(
-        fill_pass
+        fill_pass[b]
     ));
 
     a_fill_bank :
     assert property (@(posedge clk) disable iff (!rst_n) fill_valid[b] |-> addr_bank(
-        fill_pass.addr
+        fill_pass[b].addr
     ) == BANK_W'(b));
+
+    // a fill writes the way its victim held, so it waits until the victim is out
+    a_fill_after_victim :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      fill_valid[b] |-> out_seen_q[fill_pass[b].rac]);
   end
 
   // messages to the home
@@ -91,26 +108,6 @@ module bd_rac_chk
 
   a_filling_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(rac_filling));
-
-  // victims seen out on the event buses, kept apart from the unit's own flags
-  logic [NUM_RAC-1:0] out_seen_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) out_seen_q <= '0;
-    else begin
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        if (ev_valid[b] && ev[b].kind == EVT_EVICT_DONE) out_seen_q[ev[b].rac] <= 1'b1;
-      end
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        if (ev_valid[b] && ev[b].kind == EVT_MISS) out_seen_q[ev[b].trk] <= !ev[b].victim_valid;
-      end
-    end
-  end
-
-  // a fill writes the way its victim held, so it waits until the victim is out
-  a_fill_after_victim :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (fill_valid != '0) |-> out_seen_q[fill_pass.rac]);
 
   a_err_dat_source :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -15,14 +15,14 @@ module bd_rac_fill
     bd_rac_fin_if.fill fin
 );
 
-  // merged readers, a list threaded through the tracker index
+  // readers merged on the current request, a list threaded through the tracker index
   logic [NUM_RAC-1:0] live_any_q;
   trk_idx_t [NUM_RAC-1:0] live_head_q;
   trk_idx_t [NUM_RAC-1:0] live_tail_q;
   core_vec_t [NUM_RAC-1:0] live_cores_q;
   trk_idx_t [NUM_TRK-1:0] next_q;
 
-  // a fill that has left keeps its tag for the Unblock and its readers
+  // a fill that has left keeps its tag for the Unblock and its readers to serve
   logic [NUM_RAC-1:0] fin_active_q;
   logic [NUM_RAC-1:0] fin_wait_q;
   logic [NUM_RAC-1:0] unblock_q;
@@ -35,13 +35,19 @@ module bd_rac_fill
   trk_idx_t [NUM_RAC-1:0] serve_head_q;
   trk_idx_t [NUM_RAC-1:0] serve_tail_q;
 
+  // status for the tracker
+  logic [NUM_RAC-1:0] closed_q;
+  logic [NUM_TRK-1:0] served_q;
+
   assign fin.active  = fin_active_q;
+  assign fin.busy    = serve_any_q | fin_wait_q | unblock_q;
   assign fin.gen     = fin_gen_q;
   assign fin.attempt = fin_attempt_q;
   assign fin.addr    = fin_addr_q;
 
   // bank events
   bank_evt_t ev[NUM_BANKS];
+  logic [NUM_BANKS-1:0] ev_valid;
   logic fill_ready[NUM_BANKS];
   logic [NUM_BANKS-1:0] ev_miss;
   logic [NUM_BANKS-1:0] ev_merge;
@@ -49,13 +55,138 @@ module bd_rac_fill
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_evt
     assign ev[b] = evt[b].evt;
+    assign ev_valid[b] = evt[b].valid;
     assign fill_ready[b] = fill[b].ready;
     assign ev_miss[b] = evt[b].valid && (evt[b].evt.kind == EVT_MISS);
-    assign ev_merge[b] = evt[b].valid && (evt[b].evt.kind == EVT_MERGE);
     assign ev_filled[b] = evt[b].valid && (evt[b].evt.kind == EVT_FILL_DONE);
   end
 
-  // stage A: reserve a response line and read the buffer
+  // merges once the owner's answer is fixed are refused, and the tracker replays the reader
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      ev_merge[b] = ev_valid[b] && (ev[b].kind == EVT_MERGE) &&
+          ((closed_q & rac_hot(ev[b].owner)) == '0);
+    end
+  end
+
+  logic [NUM_RAC-1:0] merge_hit;
+  trk_idx_t [NUM_RAC-1:0] merge_trk;
+
+  always_comb begin
+    merge_hit = '0;
+    merge_trk = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (ev_merge[b]) begin
+        merge_hit[ev[b].owner] = 1'b1;
+        merge_trk[ev[b].owner] = ev[b].trk;
+      end
+    end
+  end
+
+  // direct path: the owner's line and fill pass from the fabric-in register
+  logic early_rsv_q;
+  core_t early_core_q;
+  logic [RSP_SLOT_W-1:0] early_slot_q;
+  logic [NUM_BANKS-1:0] reg_valid_q;
+  pass_t reg_pass_q[NUM_BANKS];
+  logic b_valid_q;
+
+  line_addr_t d_addr;
+  logic [MSG_TYPE_W-1:0] d_type;
+  way_t d_way;
+  logic d_live_any;
+  trk_idx_t d_live_head;
+  trk_idx_t d_live_tail;
+  core_vec_t d_live_cores;
+  logic d_merge_hit;
+  trk_idx_t d_merge_trk;
+  bank_t d_bank;
+  logic d_single;
+  core_vec_t d_cores;
+  pass_t d_pass;
+  rsp_line_t d_line;
+  logic go;
+
+  always_comb begin
+    d_addr = '0;
+    d_type = '0;
+    d_way = '0;
+    d_live_any = 1'b0;
+    d_live_head = '0;
+    d_live_tail = '0;
+    d_live_cores = '0;
+    d_merge_hit = 1'b0;
+    d_merge_trk = '0;
+    for (int r = 0; r < NUM_RAC; r++) begin
+      if (ans.dat_hot[r]) begin
+        d_addr |= state.addr[r];
+        d_type |= state.msg_type[r];
+        d_way |= state.way[r];
+        d_live_any |= live_any_q[r];
+        d_live_head |= live_head_q[r];
+        d_live_tail |= live_tail_q[r];
+        d_live_cores |= live_cores_q[r];
+        d_merge_hit |= merge_hit[r];
+        d_merge_trk |= merge_trk[r];
+      end
+    end
+  end
+
+  assign d_bank = addr_bank(d_addr);
+  assign d_single = !d_live_any && !d_merge_hit;
+  assign go = ans.dat_take && ans.dat_fast && early_rsv_q && !b_valid_q && !reg_valid_q[d_bank];
+
+  always_comb begin
+    d_cores = d_live_cores;
+    d_cores[ans.dat_r[RAC_W-1-:CORE_W]] = 1'b1;
+    if (d_merge_hit) d_cores[d_merge_trk[TRK_W-1-:CORE_W]] = 1'b1;
+  end
+
+  always_comb begin
+    d_pass = '0;
+    d_pass.kind = PASS_FILL;
+    d_pass.addr = d_addr;
+    d_pass.trk = trk_idx_t'(ans.dat_r);
+    d_pass.op = owner_op(msg_type_e'(d_type));
+    d_pass.rac = ans.dat_r;
+    d_pass.fwd_type = MSG_NONE;
+    d_pass.way = d_way;
+    d_pass.grant = ans.dat_grant;
+    d_pass.cores = d_cores;
+    d_pass.has_data = 1'b1;
+    d_pass.poison = ans.dat_poison;
+    d_pass.data = ans.dat_data;
+  end
+
+  always_comb begin
+    d_line = '0;
+    d_line.op = fill_rsp_op(owner_op(msg_type_e'(d_type)), ans.dat_grant, 1'b1, d_single);
+    d_line.id = ans.dat_r[TXN_ID_W-1:0];
+    d_line.addr = d_addr;
+    d_line.data = ans.dat_data;
+    d_line.poison = {BEATS{ans.dat_poison}};
+  end
+
+  // The slot is asked for while the answer is still on the fabric port, so it
+  // is held when the checks are known, and given back if the answer does not
+  // go direct.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      early_rsv_q  <= 1'b0;
+      early_core_q <= '0;
+      early_slot_q <= '0;
+    end else begin
+      early_rsv_q  <= ans.dat_port_valid && rsp.rsv_grant;
+      early_core_q <= ans.dat_port_core;
+      early_slot_q <= rsp.rsv_slot;
+    end
+  end
+
+  assign rsp.cancel_valid = early_rsv_q && !go;
+  assign rsp.cancel_core  = early_core_q;
+  assign rsp.cancel_slot  = early_slot_q;
+
+  // fill engine, stage A: reserve a response line and read the buffer
   logic [NUM_RAC-1:0] own_vec;
   logic [NUM_RAC-1:0] own_gnt;
   logic [NUM_RAC-1:0] serve_gnt;
@@ -74,24 +205,19 @@ module bd_rac_fill
   trk_idx_t a_next;
   logic a_try;
   logic a_go;
-  logic dat_victim_out;
-  logic dat_gets;
-  logic a_direct;
-  logic a_direct_go;
 
-  logic b_valid_q;
   logic b_owner_q;
   rac_idx_t b_r_q;
   logic [NUM_RAC-1:0] b_hot_q;
   trk_idx_t b_trk_q;
   logic [RSP_SLOT_W-1:0] b_slot_q;
-  logic b_direct_q;
-  logic [BUF_W-1:0] b_line_q;
   logic b_fill_fire;
   logic b_free;
 
   always_comb begin
-    for (int r = 0; r < NUM_RAC; r++) own_vec[r] = (state.st[r] == R_DATA) && state.victim_out[r];
+    for (int r = 0; r < NUM_RAC; r++) begin
+      own_vec[r] = (state.st[r] == R_DATA) && state.victim_out[r] && !fin_active_q[r];
+    end
   end
 
   bd_rr_arb #(
@@ -140,35 +266,15 @@ module bd_rac_fill
 
   assign a_trk = a_serve ? a_head : trk_idx_t'(a_r);
   assign b_free = !b_valid_q || !b_owner_q || b_fill_fire;
-  assign a_try = a_valid && b_free;
+  assign a_try = a_valid && b_free && !ans.dat_port_valid;
   assign a_go = a_try && rsp.rsv_grant;
 
-  assign dat_victim_out = (state.victim_out & ans.dat_hot) != '0;
-
-  always_comb begin
-    dat_gets = 1'b0;
-    for (int r = 0; r < NUM_RAC; r++) begin
-      if (ans.dat_hot[r] && state.msg_type[r] == MSG_GETS) dat_gets = 1'b1;
-    end
-  end
-
-  // With the engine idle and the victim out, an owner's data goes from the
-  // port into stage B in the cycle it arrives, so the buffer read is skipped.
-  // A GetS is left out because a reader can still merge in the next cycle and
-  // must be in the fill pass.
-  assign a_direct = ans.dat_take && dat_victim_out && !dat_gets && !a_valid &&
-      !(b_valid_q && b_owner_q);
-  assign a_direct_go = a_direct && rsp.rsv_grant;
-
-  assign rsp.rsv_valid = a_try || a_direct;
-  assign rsp.rsv_core = a_direct ? ans.dat_r[RAC_W-1-:CORE_W] : a_trk[TRK_W-1-:CORE_W];
-  assign rsp.cancel_valid = 1'b0;
-  assign rsp.cancel_core = '0;
-  assign rsp.cancel_slot = '0;
+  assign rsp.rsv_valid = ans.dat_port_valid || a_try;
+  assign rsp.rsv_core = ans.dat_port_valid ? ans.dat_port_core : a_trk[TRK_W-1-:CORE_W];
 
   assign fin.own_go = a_go && !a_serve;
   assign fin.own_hot = own_gnt;
-  assign fin.direct_go = a_direct_go;
+  assign fin.direct_go = go;
 
   always_ff @(posedge clk) begin
     if (!rst_n) prefer_serve_q <= 1'b0;
@@ -193,23 +299,8 @@ module bd_rac_fill
       .wdata({ans.dat_poison, ans.dat_data})
   );
 
-  assign buf_data   = b_direct_q ? b_line_q[LINE_W-1:0] : buf_rdata[LINE_W-1:0];
-  assign buf_poison = b_direct_q ? b_line_q[LINE_W] : buf_rdata[LINE_W];
-
-  // merges seen in this cycle, so a fill offered now carries them
-  logic [NUM_RAC-1:0] merge_hit;
-  trk_idx_t [NUM_RAC-1:0] merge_trk;
-
-  always_comb begin
-    merge_hit = '0;
-    merge_trk = '0;
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      if (ev_merge[b]) begin
-        merge_hit[ev[b].owner] = 1'b1;
-        merge_trk[ev[b].owner] = ev[b].trk;
-      end
-    end
-  end
+  assign buf_data   = buf_rdata[LINE_W-1:0];
+  assign buf_poison = buf_rdata[LINE_W];
 
   // stage B: the owner's line goes with the fill pass, readers follow
   line_addr_t b_addr;
@@ -290,19 +381,7 @@ module bd_rac_fill
     b_pass.data = buf_data;
   end
 
-  logic [NUM_BANKS-1:0] fill_valid;
-
-  always_comb begin
-    fill_valid = '0;
-    if (b_valid_q && b_owner_q) fill_valid[b_bank] = 1'b1;
-  end
-
-  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_fill
-    assign fill[b].valid = fill_valid[b];
-    assign fill[b].pass  = b_pass;
-  end
-
-  assign b_fill_fire = b_valid_q && b_owner_q && fill_ready[b_bank];
+  assign b_fill_fire = b_valid_q && b_owner_q && !reg_valid_q[b_bank] && fill_ready[b_bank];
   assign b_write = b_fill_fire || (b_valid_q && !b_owner_q);
   assign fin.fill_fire = b_fill_fire;
   assign fin.fill_hot = b_hot_q;
@@ -323,11 +402,6 @@ module bd_rac_fill
     b_line.id = b_trk_q[TXN_ID_W-1:0];
   end
 
-  assign rsp.wr_valid = b_write;
-  assign rsp.wr_core  = b_trk_q[TRK_W-1-:CORE_W];
-  assign rsp.wr_slot  = b_slot_q;
-  assign rsp.wr_line  = b_line;
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       b_valid_q <= 1'b0;
@@ -337,22 +411,40 @@ module bd_rac_fill
       b_trk_q <= '0;
       b_slot_q <= '0;
     end else if (b_free) begin
-      b_valid_q <= a_go || a_direct_go;
-      b_owner_q <= !a_serve || a_direct_go;
-      b_r_q <= a_direct_go ? ans.dat_r : a_r;
-      b_hot_q <= a_direct_go ? ans.dat_hot : a_hot;
-      b_trk_q <= a_direct_go ? trk_idx_t'(ans.dat_r) : a_trk;
+      b_valid_q <= a_go;
+      b_owner_q <= !a_serve;
+      b_r_q <= a_r;
+      b_hot_q <= a_hot;
+      b_trk_q <= a_trk;
       b_slot_q <= rsp.rsv_slot;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) b_direct_q <= 1'b0;
-    else if (b_free) b_direct_q <= a_direct_go;
-  end
+  // response writes: the direct path never meets a busy stage B
+  assign rsp.wr_valid = go || b_write;
+  assign rsp.wr_core  = go ? early_core_q : b_trk_q[TRK_W-1-:CORE_W];
+  assign rsp.wr_slot  = go ? early_slot_q : b_slot_q;
+  assign rsp.wr_line  = go ? d_line : b_line;
 
-  always_ff @(posedge clk) begin
-    if (b_free && a_direct_go) b_line_q <= {ans.dat_poison, ans.dat_data};
+  // fill passes: the direct offer, then a bank's fill register, then stage B
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_fill
+    logic direct_here;
+    logic engine_here;
+
+    assign direct_here   = go && (d_bank == bank_t'(b));
+    assign engine_here   = b_valid_q && b_owner_q && (b_bank == bank_t'(b));
+    assign fill[b].valid = direct_here || reg_valid_q[b] || engine_here;
+    assign fill[b].pass  = direct_here ? d_pass : reg_valid_q[b] ? reg_pass_q[b] : b_pass;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) reg_valid_q[b] <= 1'b0;
+      else if (direct_here && !fill_ready[b]) reg_valid_q[b] <= 1'b1;
+      else if (fill_ready[b]) reg_valid_q[b] <= 1'b0;
+    end
+
+    always_ff @(posedge clk) begin
+      if (direct_here) reg_pass_q[b] <= d_pass;
+    end
   end
 
   // Unblock after the fill pass has installed the line
@@ -405,6 +497,27 @@ module bd_rac_fill
   assign rsp_out.poison = 1'b0;
   assign unblock_fire = rsp_out.valid && rsp_out.ready;
 
+  // the owner's line is written by the direct path or by stage B, never both at once
+  logic load;
+  logic [NUM_RAC-1:0] load_hot;
+  logic load_poison;
+  logic load_single;
+  logic load_live_any;
+  trk_idx_t load_live_head;
+  trk_idx_t load_live_tail;
+  logic load_merge_hit;
+  trk_idx_t load_merge_trk;
+
+  assign load = go || b_fill_fire;
+  assign load_hot = go ? ans.dat_hot : b_hot_q;
+  assign load_poison = go ? ans.dat_poison : b_has_data && buf_poison;
+  assign load_single = go ? d_single : b_single;
+  assign load_live_any = go ? d_live_any : b_live_any;
+  assign load_live_head = go ? d_live_head : b_live_head;
+  assign load_live_tail = go ? d_live_tail : b_live_tail;
+  assign load_merge_hit = go ? d_merge_hit : b_merge_hit;
+  assign load_merge_trk = go ? d_merge_trk : b_merge_trk;
+
   // reader lists and the tags of fills that have left
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -424,6 +537,7 @@ module bd_rac_fill
       fin_esc_q <= '0;
       fin_poison_q <= '0;
       serve_any_q <= '0;
+      closed_q <= '0;
     end else begin
       // engine picked a reader
       for (int r = 0; r < NUM_RAC; r++) begin
@@ -455,20 +569,21 @@ module bd_rac_fill
       end
 
       for (int r = 0; r < NUM_RAC; r++) begin
-        // fill pass taken: the readers move to the serve list and the tag is kept
-        if (b_fill_fire && b_hot_q[r]) begin
+        // owner answered: the readers move to the serve list and the tag is kept
+        if (load && load_hot[r]) begin
           fin_active_q[r] <= 1'b1;
           fin_wait_q[r] <= 1'b1;
           fin_addr_q[r] <= state.addr[r];
           fin_gen_q[r] <= state.gen[r];
           fin_attempt_q[r] <= state.attempt[r];
           fin_esc_q[r] <= state.esc[r];
-          fin_poison_q[r] <= state.has_data[r] && buf_poison;
-          serve_any_q[r] <= !b_single;
-          serve_head_q[r] <= b_live_any ? b_live_head : b_merge_trk;
-          serve_tail_q[r] <= b_merge_hit ? b_merge_trk : b_live_tail;
+          fin_poison_q[r] <= load_poison;
+          serve_any_q[r] <= !load_single;
+          serve_head_q[r] <= load_live_any ? load_live_head : load_merge_trk;
+          serve_tail_q[r] <= load_merge_hit ? load_merge_trk : load_live_tail;
           live_any_q[r] <= 1'b0;
           live_cores_q[r] <= '0;
+          closed_q[r] <= 1'b1;
         end
 
         // fill installed
@@ -488,20 +603,40 @@ module bd_rac_fill
         // new misses
         for (int b = 0; b < NUM_BANKS; b++) begin
           if (ev_miss[b] && ev[b].trk == trk_idx_t'(r)) begin
-            live_any_q[r]   <= 1'b0;
+            live_any_q[r] <= 1'b0;
             live_cores_q[r] <= '0;
+            closed_q[r] <= 1'b0;
           end
         end
       end
     end
   end
 
-  // fill status for the tracker's phase
+  // tracker entries whose line the RAC has written, until their next request
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      served_q <= '0;
+    end else begin
+      for (int t = 0; t < NUM_TRK; t++) begin
+        for (int b = 0; b < NUM_BANKS; b++) begin
+          if (ev_valid[b] && (ev[b].kind == EVT_MISS || ev[b].kind == EVT_MERGE) &&
+              ev[b].trk == trk_idx_t'(t))
+            served_q[t] <= 1'b0;
+        end
+        if (rsp.wr_valid && {rsp.wr_core, rsp.wr_line.id} == trk_idx_t'(t)) served_q[t] <= 1'b1;
+      end
+    end
+  end
+
+  // fill status of the current request, for the tracker's phase
   always_comb begin
     for (int r = 0; r < NUM_RAC; r++) begin
       wake.rac_filling[r] = (state.st[r] == R_DATA) || (state.st[r] == R_FILL) ||
           ((state.st[r] == R_IDLE) && fin_wait_q[r]);
     end
   end
+
+  assign wake.rac_served = served_q;
+  assign wake.rac_merge_closed = closed_q;
 
 endmodule

@@ -77,16 +77,24 @@ module bd_rac_req
       .delay(retry_delay)
   );
 
-  // request port: a held offer, then older entries, then a miss straight from its event
+  // request port: a held offer, then older entries, then a miss from this cycle's P2
   logic [NUM_RAC-1:0] send_vec;
   logic [NUM_RAC-1:0] send_gnt;
   logic send_any;
   logic req_hold_q;
+  fab_hdr_t req_hold_hdr_q;
   logic [NUM_RAC-1:0] req_hold_hot_q;
+  logic [NUM_BANKS-1:0] p2_miss;
   logic direct_valid;
   logic [BANK_W-1:0] direct_bank;
+  // verilator lint_off UNUSEDSIGNAL
+  // a miss offered from P2 reads only its type, address and entry
+  bank_evt_t direct_evt;
+  // verilator lint_on UNUSEDSIGNAL
   logic [NUM_RAC-1:0] direct_hot;
   logic from_direct;
+  logic direct_fire;
+  logic [NUM_BANKS-1:0] direct_sent_q;
   logic [NUM_RAC-1:0] req_hot;
   logic req_fire;
   logic [GEN_W-1:0] req_gen;
@@ -95,9 +103,10 @@ module bd_rac_req
   line_addr_t req_addr;
   logic [MSG_TYPE_W-1:0] req_type;
   logic [GEN_W-1:0] direct_gen;
+  logic direct_busy;
 
   always_comb begin
-    for (int r = 0; r < NUM_RAC; r++) send_vec[r] = (st_q[r] == R_SEND) && !fin.active[r];
+    for (int r = 0; r < NUM_RAC; r++) send_vec[r] = (st_q[r] == R_SEND) && !fin.busy[r];
   end
 
   bd_rr_arb #(
@@ -115,20 +124,29 @@ module bd_rac_req
       .gnt_valid(send_any)
   );
 
+  bank_evt_t p2_evt[NUM_BANKS];
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_p2
+    assign p2_evt[b]  = evt[b].p2_evt;
+    assign p2_miss[b] = evt[b].p2_valid && (evt[b].p2_evt.kind == EVT_MISS);
+  end
+
   always_comb begin
     direct_valid = 1'b0;
     direct_bank  = '0;
     for (int b = NUM_BANKS - 1; b >= 0; b--) begin
-      if (ev_miss[b] && (fin.active & rac_hot(ev[b].trk)) == '0) begin
+      if (p2_miss[b]) begin
         direct_valid = 1'b1;
         direct_bank  = BANK_W'(b);
       end
     end
   end
 
-  assign direct_hot = rac_hot(ev[direct_bank].trk);
-  assign from_direct = !req_hold_q && !send_any && direct_valid;
-  assign req_hot = from_direct ? direct_hot : req_hold_q ? req_hold_hot_q : send_gnt;
+  assign direct_evt = p2_evt[direct_bank];
+  assign direct_hot = rac_hot(direct_evt.trk);
+  assign direct_busy = (fin.busy & direct_hot) != '0;
+  assign from_direct = !req_hold_q && !send_any && direct_valid && !direct_busy;
+  assign req_hot = req_hold_q ? req_hold_hot_q : from_direct ? direct_hot : send_gnt;
 
   always_comb begin
     req_gen = '0;
@@ -138,7 +156,7 @@ module bd_rac_req
     req_type = '0;
     direct_gen = '0;
     for (int r = 0; r < NUM_RAC; r++) begin
-      if (req_hot[r]) begin
+      if (send_gnt[r]) begin
         req_gen |= gen_q[r];
         req_attempt |= attempt_q[r];
         req_esc |= esc_q[r];
@@ -150,19 +168,16 @@ module bd_rac_req
   end
 
   always_comb begin
-    req_out.valid = req_hold_q || send_any || direct_valid;
-    if (from_direct) begin
+    req_out.valid = req_hold_q || send_any || from_direct;
+    if (req_hold_q) begin
+      req_out.hdr = req_hold_hdr_q;
+    end else if (from_direct) begin
       req_out.hdr = home_hdr(
-        ev[direct_bank].msg_type,
+        direct_evt.msg_type,
         cfg.cluster_id,
-        ev[direct_bank].addr,
+        direct_evt.addr,
         make_tag(
-          cfg.cluster_id,
-          cfg.epoch,
-          ev[direct_bank].trk,
-          direct_gen + 1'b1,
-          '0,
-          cfg.esc_threshold == '0)
+          cfg.cluster_id, cfg.epoch, direct_evt.trk, direct_gen + 1'b1, '0, cfg.esc_threshold == '0)
       );
     end else begin
       req_out.hdr = home_hdr(
@@ -170,7 +185,7 @@ module bd_rac_req
         cfg.cluster_id,
         req_addr,
         make_tag(
-          cfg.cluster_id, cfg.epoch, rac_idx_t'(hot_index(req_hot)), req_gen, req_attempt, req_esc)
+          cfg.cluster_id, cfg.epoch, rac_idx_t'(hot_index(send_gnt)), req_gen, req_attempt, req_esc)
       );
     end
   end
@@ -183,15 +198,24 @@ module bd_rac_req
   assign req_out.data = '0;
   assign req_out.poison = 1'b0;
   assign req_fire = req_out.valid && req_out.ready;
+  assign direct_fire = req_fire && from_direct;
 
+  // an offer not taken is held as it was, since the entry's fields may still be changing
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       req_hold_q <= 1'b0;
       req_hold_hot_q <= '0;
+      direct_sent_q <= '0;
     end else begin
       req_hold_q <= req_out.valid && !req_out.ready;
       req_hold_hot_q <= req_hot;
+      direct_sent_q <= '0;
+      if (direct_fire) direct_sent_q[direct_bank] <= 1'b1;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (req_out.valid && !req_out.ready) req_hold_hdr_q <= req_out.hdr;
   end
 
   // entry state
@@ -223,7 +247,7 @@ module bd_rac_req
 
         // answers
         if (ans.dat_take && ans.dat_hot[r]) begin
-          st_q[r] <= fin.direct_go ? R_FILL : R_DATA;
+          st_q[r] <= fin.direct_go ? R_IDLE : R_DATA;
           grant_q[r] <= ans.dat_grant;
           has_data_q[r] <= 1'b1;
         end
@@ -251,7 +275,7 @@ module bd_rac_req
         // new misses
         for (int b = 0; b < NUM_BANKS; b++) begin
           if (ev_miss[b] && ev[b].trk == trk_idx_t'(r)) begin
-            st_q[r] <= (req_fire && from_direct && direct_bank == BANK_W'(b)) ? R_WAIT : R_SEND;
+            st_q[r] <= (direct_sent_q[b] || (req_fire && req_hot[r])) ? R_WAIT : R_SEND;
             gen_q[r] <= gen_q[r] + 1'b1;
             attempt_q[r] <= '0;
             esc_q[r] <= (cfg.esc_threshold == '0);

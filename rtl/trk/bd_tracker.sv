@@ -126,6 +126,7 @@ module bd_tracker
           ctl[e].evt = evt_data[b];
           ctl[e].wait_take = arrival_take[b];
           ctl[e].wbb_take = wbb_take[b];
+          ctl[e].merge_closed = (wake.rac_merge_closed & (NUM_RAC'(1) << evt_data[b].owner)) != '0;
         end
         if (evt_valid[b] && evt_data[b].kind == EVT_FILL_DONE &&
             entries[e].state == TRK_MERGED && entries[e].merge_owner == evt_data[b].trk)

@@ -70,7 +70,11 @@ module bd_trk_entry
           end
         end
         EVT_MERGE: begin
-          if (q.state == TRK_QUEUED) begin
+          // the owner's answer is already fixed, so the reader tries again later
+          if (q.state == TRK_QUEUED && ctl.merge_closed) begin
+            d.state = TRK_WAIT_RETRY;
+            d.timer = RETRY_DELAY;
+          end else if (q.state == TRK_QUEUED) begin
             d.state = TRK_MERGED;
             d.merge_owner = evt.owner;
             d.reserved = 1'b0;

@@ -67,6 +67,7 @@ package bd_trk_pkg;
     bank_evt_t evt;
     logic wait_take;
     logic wbb_take;
+    logic merge_closed;
     logic fill_merged;
     way_t fill_way;
     logic grant_ack;

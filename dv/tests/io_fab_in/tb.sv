@@ -39,6 +39,7 @@ module tb;
   bd_fab_rx_if to_fwd ();
   bd_fab_rx_if to_rac_rsp ();
   bd_fab_rx_if to_rac_dat ();
+  bd_fab_rx_if dat_port ();
   bd_fab_rx_if to_wbb ();
   bd_fab_rx_if to_ctl ();
   bd_err_if err_fwd ();
@@ -70,6 +71,7 @@ module tb;
       .to_fwd(to_fwd),
       .to_rac_rsp(to_rac_rsp),
       .to_rac_dat(to_rac_dat),
+      .dat_port(dat_port),
       .to_wbb(to_wbb),
       .to_ctl(to_ctl),
       .err_fwd(err_fwd),
@@ -321,9 +323,17 @@ module tb;
   task automatic cycle();
     logic [NUM_PORTS-1:0] took;
     msg_type_e t;
+    fab_dat_t port_dat;
 
     @(negedge clk);
     took = in_valid & in_ready;
+    port_dat = fab_dat_t'(dat_msg);
+
+    // the RAC sees every DAT message in the cycle it is on the port, before any check
+    if (dat_port.valid !== (in_valid[PORT_DAT] && fabric_open))
+      $fatal(1, "dat_port valid %b with the port valid %b", dat_port.valid, in_valid[PORT_DAT]);
+    if (dat_port.valid && dat_port.hdr !== port_dat.hdr)
+      $fatal(1, "dat_port header differs from the port's");
     if (!fabric_open && in_ready != '0) $fatal(1, "port ready while the fabric side is closed");
     if (fabric_open && rst_n && (!in_ready[PORT_RSP] || !in_ready[PORT_DAT]))
       $fatal(1, "rsp or dat port not ready while open");

@@ -149,6 +149,8 @@ module tb;
   int fwd_held;
   int phase;
   logic generate_on;
+  logic req_next_due = 1'b0;
+  int req_direct = 0;
 
   task automatic new_message(input int src);
     fab_hdr_t hdr;
@@ -211,10 +213,17 @@ module tb;
     fab_dat_t dmsg;
     logic [NUM_SRC-1:0] took;
     int fwd_dat_inside;
+    int req_inside;
 
     @(negedge clk);
     took = src_valid & src_ready;
     fwd_dat_inside = expect_q[4].size();
+
+    // a request that finds nothing ahead of it is on the port in the next cycle
+    if (req_next_due && !out_valid[0]) $fatal(1, "request not on the port a cycle after its offer");
+    req_inside   = expect_q[0].size() - int'(out_valid[0] && out_ready[0]);
+    req_next_due = took[0] && req_inside == 0;
+    if (req_next_due) req_direct++;
 
     // A forward's answer to the home enters only while no DAT message of the forward handler
     // is inside, and leaves only after every such message taken before it.
@@ -296,6 +305,7 @@ module tb;
     fwd_rsp_marks.delete();
     fwd_dat_taken = 0;
     fwd_dat_left  = 0;
+    req_next_due  = 1'b0;
     repeat (cycles) @(posedge clk);
     #1;
     rst_n = 1'b1;
@@ -340,6 +350,7 @@ module tb;
     end
     if (max_wait != 2) $fatal(1, "three-way contention never seen (max wait %0d)", max_wait);
     if (fwd_held == 0) $fatal(1, "forward answer never held behind DAT");
+    if (req_direct == 0) $fatal(1, "no request went straight to the port register");
     $display("PASS io_fab_out: %0d messages checked, longest wait %0d, forward answer held %0d",
              received, max_wait, fwd_held);
     $finish;

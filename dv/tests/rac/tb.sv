@@ -22,6 +22,7 @@ module tb;
   bd_fab_tx_if rsp_out ();
   bd_fab_rx_if rsp_in ();
   bd_fab_rx_if dat_in ();
+  bd_fab_rx_if dat_port ();
   bd_rsp_if rsp ();
   bd_wake_if wake ();
   bd_err_if err_dat ();
@@ -36,6 +37,7 @@ module tb;
       .req_out(req_out),
       .rsp_out(rsp_out),
       .rsp_in(rsp_in),
+      .dat_port(dat_port),
       .dat_in(dat_in),
       .rsp(rsp),
       .wake(wake),
@@ -73,17 +75,32 @@ module tb;
 
   logic [NUM_BANKS-1:0] ev_seen;
   bank_evt_t ev_seen_evt[NUM_BANKS];
+  logic [NUM_BANKS-1:0] p2_seen;
+  bank_evt_t p2_seen_evt[NUM_BANKS];
+  logic [NUM_BANKS-1:0] fill_offer;
+  pass_t fill_offer_pass[NUM_BANKS];
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     assign ev_seen[b] = evt[b].valid;
     assign ev_seen_evt[b] = evt[b].evt;
+    assign p2_seen[b] = evt[b].p2_valid;
+    assign p2_seen_evt[b] = evt[b].p2_evt;
+    assign fill_offer[b] = fill[b].valid;
+    assign fill_offer_pass[b] = fill[b].pass;
 
+    // the bank's P2 decision, registered into its event a cycle later
     always @(posedge clk) begin
-      if (!rst_n) evt[b].valid <= 1'b0;
-      else if (evq[b].size() > 0) begin
-        evt[b].valid <= 1'b1;
-        evt[b].evt   <= evq[b].pop_front();
-      end else evt[b].valid <= 1'b0;
+      if (!rst_n) begin
+        evt[b].p2_valid <= 1'b0;
+        evt[b].valid <= 1'b0;
+      end else begin
+        evt[b].valid <= evt[b].p2_valid;
+        evt[b].evt   <= evt[b].p2_evt;
+        if (evq[b].size() > 0) begin
+          evt[b].p2_valid <= 1'b1;
+          evt[b].p2_evt   <= evq[b].pop_front();
+        end else evt[b].p2_valid <= 1'b0;
+      end
     end
 
     always @(posedge clk) fill[b].ready <= (urand(1, 100) <= fill_ready_pct);
@@ -140,6 +157,47 @@ module tb;
 
   logic [NUM_BANKS-1:0] fill_fire;
   rac_idx_t fill_fire_rac[NUM_BANKS];
+  int offer_cyc[NUM_RAC];
+  int p2_miss_cyc[NUM_RAC];
+
+  // Merges close in the cycle after the owner's line is written or its fill
+  // pass is taken. A merge after that is refused, and its reader gets nothing.
+  bit closed_model[NUM_RAC];
+  bit refused[NUM_TRK];
+  bit refused_any[NUM_RAC];
+  int refused_count = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (closed_model[r]) closed_model[r] <= 0;
+    end else begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (p2_seen[b] && p2_seen_evt[b].kind == EVT_MISS) p2_miss_cyc[p2_seen_evt[b].trk] = cyc;
+        if (ev_seen[b] && ev_seen_evt[b].kind == EVT_MERGE && closed_model[ev_seen_evt[b].owner]) begin
+          refused[ev_seen_evt[b].trk] = 1;
+          refused_count++;
+          refused_any[ev_seen_evt[b].owner] = 1;
+          exp_rsp[ev_seen_evt[b].trk].valid = 0;
+        end
+        if (ev_seen[b] && ev_seen_evt[b].kind == EVT_MISS) closed_model[ev_seen_evt[b].trk] <= 0;
+        if (fill_fire[b]) closed_model[fill_fire_rac[b]] <= 1;
+      end
+      if (rsp.wr_valid) begin
+        int t;
+        rsp_line_t l;
+        l = rsp.wr_line;
+        t = {rsp.wr_core, l.id};
+        if (exp_rsp[t].valid && exp_rsp[t].owner == t) closed_model[t] <= 1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (rst_n && fill_offer[b] && offer_cyc[fill_offer_pass[b].rac] < 0)
+        offer_cyc[fill_offer_pass[b].rac] = cyc;
+    end
+  end
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_fill_mon
     assign fill_fire[b] = fill[b].valid && fill[b].ready;
@@ -175,26 +233,41 @@ module tb;
     end
   endfunction
 
+  // Messages reach the port when due. Like the fabric in, the driver gives
+  // the RAC the DAT message on the port and both messages a cycle later.
+  logic rsp_port_valid;
+  fab_hdr_t rsp_port_hdr;
+  line_t dat_port_data;
+  logic dat_port_poison;
+
   always @(posedge clk) begin
     int i;
     if (!rst_n) begin
-      rsp_in.valid <= 1'b0;
-      dat_in.valid <= 1'b0;
+      rsp_port_valid <= 1'b0;
+      dat_port.valid <= 1'b0;
+      rsp_in.valid   <= 1'b0;
+      dat_in.valid   <= 1'b0;
     end else begin
+      rsp_in.valid <= rsp_port_valid;
+      rsp_in.hdr <= rsp_port_hdr;
+      rsp_in.data <= '0;
+      rsp_in.poison <= 1'b0;
+      dat_in.valid <= dat_port.valid;
+      dat_in.hdr <= dat_port.hdr;
+      dat_in.data <= dat_port_data;
+      dat_in.poison <= dat_port_poison;
       i = due_index(rsp_q);
-      rsp_in.valid <= (i >= 0);
+      rsp_port_valid <= (i >= 0);
       if (i >= 0) begin
-        rsp_in.hdr <= rsp_q[i].hdr;
-        rsp_in.data <= '0;
-        rsp_in.poison <= 1'b0;
+        rsp_port_hdr <= rsp_q[i].hdr;
         rsp_q.delete(i);
       end
       i = due_index(dat_q);
-      dat_in.valid <= (i >= 0);
+      dat_port.valid <= (i >= 0);
       if (i >= 0) begin
-        dat_in.hdr <= dat_q[i].hdr;
-        dat_in.data <= dat_q[i].data;
-        dat_in.poison <= dat_q[i].poison;
+        dat_port.hdr <= dat_q[i].hdr;
+        dat_port_data <= dat_q[i].data;
+        dat_port_poison <= dat_q[i].poison;
         dat_q.delete(i);
       end
     end
@@ -281,6 +354,10 @@ module tb;
       end
     end else begin
       if (rsp.rsv_valid && rsp.rsv_grant) slot_rsv[rsp.rsv_core][rsp.rsv_slot] <= 1'b1;
+      if (rsp.cancel_valid) begin
+        if (!slot_rsv[rsp.cancel_core][rsp.cancel_slot]) fail("unreserved slot given back");
+        slot_rsv[rsp.cancel_core][rsp.cancel_slot] <= 1'b0;
+      end
       if (rsp.wr_valid) begin
         int t;
         rsp_line_t l;
@@ -299,13 +376,14 @@ module tb;
             fail($sformatf("tracker %0d got the wrong data", t));
           if (exp_rsp[t].check_data && l.poison != {BEATS{exp_rsp[t].poison}})
             fail($sformatf("tracker %0d got the wrong poison", t));
+          // the fill pass is offered no later than the owner's line is written
           begin
             bit now;
             now = 0;
             for (int b = 0; b < NUM_BANKS; b++)
-            if (fill_fire[b] && fill_fire_rac[b] == rac_idx_t'(exp_rsp[t].owner)) now = 1;
-            if (!now && (fill_cyc[exp_rsp[t].owner] < 0 || fill_cyc[exp_rsp[t].owner] > cyc))
-              fail($sformatf("tracker %0d served before its fill pass entered P0", t));
+            if (fill_offer[b] && fill_offer_pass[b].rac == rac_idx_t'(exp_rsp[t].owner)) now = 1;
+            if (!now && (offer_cyc[exp_rsp[t].owner] < 0 || offer_cyc[exp_rsp[t].owner] > cyc))
+              fail($sformatf("tracker %0d served before its fill pass was offered", t));
           end
           exp_rsp[t].valid = 0;
           got_rsp[t]++;
@@ -456,7 +534,9 @@ module tb;
     base = int'(cfg.backoff_base);
     gen_model[t.r] = gen_model[t.r] + 1'b1;
     fill_cyc[t.r] = -1;
+    offer_cyc[t.r] = -1;
     fill_done_cyc[t.r] = -1;
+    refused_any[t.r] = 0;
     while (fill_seen[t.r].size() > 0) void'(fill_seen[t.r].pop_front());
 
     e = blank_evt(EVT_MISS);
@@ -511,7 +591,7 @@ module tb;
       if (h.tag.escalated != (attempt >= thr))
         fail($sformatf("entry %0d attempt %0d escalated %0d", t.r, attempt, h.tag.escalated));
       if (attempt == 0) begin
-        if (t0 - miss_cyc[t.r] > req_latency_max) req_latency_max = t0 - miss_cyc[t.r];
+        if (t0 - p2_miss_cyc[t.r] > req_latency_max) req_latency_max = t0 - p2_miss_cyc[t.r];
       end else begin
         int d;
         int w;
@@ -607,6 +687,7 @@ module tb;
     exp_rsp[t.r].owner = t.r;
     foreach (t.readers[i]) begin
       exp_rsp[t.readers[i]].valid = 1;
+      refused[t.readers[i]] = 0;
       exp_rsp[t.readers[i]].op = RSP_DATAS;
       exp_rsp[t.readers[i]].addr = t.addr;
       exp_rsp[t.readers[i]].data = data;
@@ -654,7 +735,11 @@ module tb;
       end
     end
 
-    // bank: the fill pass, then its installation
+    // bank: the fill pass, then its installation, judged once late merges are seen
+    if (t.late_merge > 0) begin
+      while (evq[b].size() > 0) @(posedge clk);
+      wait_cycles(3);
+    end
     t0 = cyc;
     while (!(fill_seen[t.r].size() > 0 || cyc > t0 + 20000)) @(posedge clk);
     if (fill_seen[t.r].size() == 0) begin
@@ -667,7 +752,7 @@ module tb;
       p = fill_seen[t.r].pop_front();
       cores = '0;
       cores[t.r/8] = 1'b1;
-      foreach (t.readers[i]) cores[t.readers[i]/8] = 1'b1;
+      foreach (t.readers[i]) if (!refused[t.readers[i]]) cores[t.readers[i]/8] = 1'b1;
       if (p.kind != PASS_FILL || p.addr != t.addr || p.trk != trk_idx_t'(t.r) ||
           p.rac != rac_idx_t'(t.r))
         fail($sformatf("entry %0d fill pass names the wrong line or entry", t.r));
@@ -829,8 +914,13 @@ module tb;
     void'($urandom(seed));
     for (int i = 0; i < NUM_TRK; i++) begin
       exp_rsp[i].valid = 0;
+      refused[i] = 0;
       got_rsp[i] = 0;
       trk_busy[i] = 0;
+    end
+    for (int r = 0; r < NUM_RAC; r++) begin
+      offer_cyc[r]   = -1;
+      p2_miss_cyc[r] = 0;
     end
     cfg.cluster_id = CLUSTER;
     cfg.epoch = EPOCH;
@@ -849,8 +939,8 @@ module tb;
     t = plain(5, MSG_GETS, 40'h12_3456_7890);
     run_txn(t);
     if (req_latency_max != 0)
-      fail($sformatf("request left %0d cycles after its event", req_latency_max));
-    $display("read miss: request in the event cycle, first write %0d cycles after the data",
+      fail($sformatf("request left %0d cycles after its P2 decision", req_latency_max));
+    $display("read miss: request in the P2 cycle, first write %0d cycles after the data",
              dat_latency_min);
     probe_free(5, t.addr);
 
@@ -927,6 +1017,7 @@ module tb;
       t = plain(22, MSG_GETX, 40'h33_3333_3330);
       gen_model[22] = gen_model[22] + 1'b1;
       fill_cyc[22] = -1;
+      offer_cyc[22] = -1;
       fill_done_cyc[22] = -1;
       begin
         bank_evt_t e;
@@ -1086,6 +1177,7 @@ module tb;
 
     $display("transactions %0d, requests %0d, responses %0d, errors reported %0d", txn_done,
              req_count, rsp_count, err_count);
+    $display("merges refused after the owner's answer: %0d", refused_count);
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
     $display("PASS");
     $finish;

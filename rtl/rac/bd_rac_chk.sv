@@ -1,5 +1,6 @@
 module bd_rac_chk
   import bd_pkg::*;
+  import bd_rac_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -23,7 +24,17 @@ module bd_rac_chk
     input logic err_dat_valid,
     input err_rec_t err_dat_rec,
     input logic err_rsp_valid,
-    input err_rec_t err_rsp_rec
+    input err_rec_t err_rsp_rec,
+    input rac_state_e st[NUM_RAC],
+    input line_addr_t [NUM_RAC-1:0] addr,
+    input logic [NUM_RAC-1:0][GEN_W-1:0] gen,
+    input logic [NUM_RAC-1:0][ATTEMPT_W-1:0] attempt,
+    input logic [NUM_RAC-1:0] esc,
+    input logic [7:0] backoff_base,
+    input logic dat_take,
+    input logic [NUM_RAC-1:0] dat_hot,
+    input logic rsp_act,
+    input logic [NUM_RAC-1:0] rsp_hot
 );
 
   // fill passes seen installed, per entry, so an Unblock can be matched to one
@@ -109,6 +120,109 @@ module bd_rac_chk
   a_filling_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(rac_filling));
 
+
+  // at most one live entry per line
+  logic [NUM_RAC-1:0] live;
+  logic line_twice;
+
+  always_comb begin
+    line_twice = 1'b0;
+    for (int r = 0; r < NUM_RAC; r++) live[r] = st[r] != R_IDLE;
+    for (int r = 0; r < NUM_RAC; r++) begin
+      for (int s = r + 1; s < NUM_RAC; s++) begin
+        if (live[r] && live[s] && addr[r] == addr[s]) line_twice = 1'b1;
+      end
+    end
+  end
+
+  a_one_entry_per_line :
+  assert property (@(posedge clk) disable iff (!rst_n) !line_twice);
+
+  c_two_entries_live :
+  cover property (@(posedge clk) disable iff (!rst_n) $countones(live) >= 2);
+
+  // an answer acts at most once per attempt: the tag an entry acted on last
+  // must have changed before it acts again
+  logic [NUM_RAC-1:0] acted_q;
+  logic [NUM_RAC-1:0][GEN_W+ATTEMPT_W-1:0] acted_tag_q;
+  logic [NUM_RAC-1:0] act;
+  logic act_twice;
+
+  always_comb begin
+    act_twice = 1'b0;
+    for (int r = 0; r < NUM_RAC; r++) begin
+      act[r] = (dat_take && dat_hot[r]) || (rsp_act && rsp_hot[r]);
+      if (act[r] && acted_q[r] && acted_tag_q[r] == {gen[r], attempt[r]}) act_twice = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      acted_q <= '0;
+      acted_tag_q <= '0;
+    end else begin
+      for (int r = 0; r < NUM_RAC; r++) begin
+        if (act[r]) begin
+          acted_q[r] <= 1'b1;
+          acted_tag_q[r] <= {gen[r], attempt[r]};
+        end
+      end
+    end
+  end
+
+  a_act_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !act_twice);
+
+  c_act_after_retry :
+  cover property (@(posedge clk) disable iff (!rst_n) (act & acted_q) != '0);
+
+  // a Nacked entry leaves its backoff within its window
+  logic [NUM_RAC-1:0][DELAY_W-1:0] window_q;
+  logic [NUM_RAC-1:0][DELAY_W-1:0] waited_q;
+  logic [NUM_RAC-1:0] late;
+  logic backoff_late;
+
+  function automatic logic [DELAY_W-1:0] retry_window(
+      input logic [7:0] base, input logic [ATTEMPT_W-1:0] attempt, input logic escalated);
+    logic [8+(1<<ATTEMPT_W)-1:0] scaled;
+    scaled = (8 + (1 << ATTEMPT_W))'(base) << (attempt - 1'b1);
+    if (escalated) retry_window = DELAY_W'(base);
+    else if (scaled > (8 + (1 << ATTEMPT_W))'(BACKOFF_CAP)) retry_window = DELAY_W'(BACKOFF_CAP);
+    else retry_window = DELAY_W'(scaled);
+    if (retry_window == '0) retry_window = DELAY_W'(1);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      window_q <= '0;
+      waited_q <= '0;
+    end else begin
+      for (int r = 0; r < NUM_RAC; r++) begin
+        if (st[r] == R_BACKOFF) waited_q[r] <= waited_q[r] + 1'b1;
+        else waited_q[r] <= '0;
+        if (st[r] == R_BACKOFF && waited_q[r] == '0)
+          window_q[r] <= retry_window(backoff_base, attempt[r], esc[r]);
+      end
+    end
+  end
+
+  logic capped;
+
+  always_comb begin
+    capped = 1'b0;
+    for (int r = 0; r < NUM_RAC; r++) begin
+      late[r] = (st[r] == R_BACKOFF) && (waited_q[r] != '0) && (waited_q[r] >= window_q[r]);
+      if (st[r] == R_BACKOFF && waited_q[r] == DELAY_W'(BACKOFF_CAP - 1)) capped = 1'b1;
+    end
+    backoff_late = late != '0;
+  end
+
+  a_retry_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n) !backoff_late);
+
+  c_capped_window :
+  cover property (@(posedge clk) disable iff (!rst_n) capped);
+
   a_err_dat_source :
   assert property (@(posedge clk) disable iff (!rst_n)
     err_dat_valid |-> err_dat_rec.source == ERR_SRC_RAC && err_dat_rec.syndrome != SYN_NONE);
@@ -142,5 +256,15 @@ bind bd_rac bd_rac_chk u_bd_rac_chk (
     .err_dat_valid(err_dat.valid),
     .err_dat_rec(err_dat.rec),
     .err_rsp_valid(err_rsp.valid),
-    .err_rsp_rec(err_rsp.rec)
+    .err_rsp_rec(err_rsp.rec),
+    .st(state.st),
+    .addr(state.addr),
+    .gen(state.gen),
+    .attempt(state.attempt),
+    .esc(state.esc),
+    .backoff_base(cfg.backoff_base),
+    .dat_take(ans.dat_take),
+    .dat_hot(ans.dat_hot),
+    .rsp_act(ans.rsp_nack || ans.rsp_grant),
+    .rsp_hot(ans.rsp_hot)
 );

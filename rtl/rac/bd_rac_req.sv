@@ -242,8 +242,9 @@ module bd_rac_req
           else backoff_q[r] <= backoff_q[r] - 1'b1;
         end
 
-        // request sent
-        if (req_fire && req_hot[r]) st_q[r] <= R_WAIT;
+        // Request sent. A miss sent from P2 waits for its registered event,
+        // which also brings its address and generation.
+        if (req_fire && req_hot[r] && !from_direct) st_q[r] <= R_WAIT;
 
         // answers
         if (ans.dat_take && ans.dat_hot[r]) begin

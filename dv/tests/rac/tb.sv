@@ -1084,6 +1084,30 @@ module tb;
     run_txn(t);
     wait_idle();
 
+    // A copy of the previous Data on the port in the cycle after the next miss
+    // leaves from P2 finds the entry still on its old tag and is dropped.
+    begin
+      line_addr_t old_addr;
+      bank_evt_t  e;
+      t = plain(31, MSG_GETS, 40'h03_0303_0300);
+      run_txn(t);
+      old_addr = t.addr;
+      wait_idle();
+      e = blank_evt(EVT_MISS);
+      e.trk = 31;
+      e.addr = 40'h04_0404_0400;
+      e.msg_type = MSG_GETX;
+      push_evt(addr_bank(e.addr), e);
+      expect_err(old_addr, MSG_DATA, syn_bit(SYN_STALE_TAG) | syn_bit(SYN_UNEXPECTED) | syn_bit(
+                 SYN_NO_ENTRY));
+      send_dat(answer_hdr(MSG_DATA, 31, gen_model[31], 4'd0, old_addr, GRANT_E), rand_line(), 1'b0,
+               1);
+      t = plain(31, MSG_GETX, 40'h04_0404_0400);
+      t.skip_miss = 1;
+      run_txn(t);
+      wait_idle();
+    end
+
     // Nack storm with growth up to the cap: base 64, no escalation
     reset_dut();
     cfg.backoff_base = 8'd64;

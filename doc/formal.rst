@@ -83,10 +83,30 @@ Properties
      - unbounded
      - pass
      - 20 s
+   * - ``bd_rac_backoff``, full size
+     - A retry delay lies between 1 and the window of its attempt: the base
+       doubled per retry after the first, capped at 256, and the base alone
+       once escalated.
+     - abc pdr
+     - unbounded
+     - pass
+     - 2 s
+   * - ``bd_rac_req`` with ``bd_rac_check``, 4 entries (``BD_RAC_ENTRIES``),
+       lines limited to 8 and a base window of 1 or 2
+     - The followed entry never holds the same line as another live entry. It
+       acts on an answer at most once per tag (generation and attempt). Once
+       Nacked it leaves its backoff within the window of its attempt, and
+       with the REQ port ready it sends its retry within that window plus
+       one cycle per entry.
+     - smtbmc bitwuzla
+     - bounded, depth 16
+     - pass
+     - 56 s
 
 Times are the wall-clock times that ``make formal`` printed on the project
-machine. The cover tasks take 1 s each, except 7 s for ``bd_fwd_window``. The
-whole target takes about 1.5 minutes.
+machine. The cover tasks take 1 s to 2 s each, except 11 s for
+``bd_fwd_window`` and 10 s for ``bd_rac``. The whole target takes about 3.5
+minutes.
 
 Environment assumptions
 -----------------------
@@ -95,6 +115,17 @@ Environment assumptions
 number is accepted only when the check returns ``SYN_NONE``, and an answer
 names a number inside the window that was accepted and not yet answered.
 The watched number is a free input held constant after reset.
+
+``bd_rac_req`` and ``bd_rac_check`` are proved under the contract that the
+banks, the tracker and the fill engine keep: a bank decides a miss only for
+an idle entry whose line no other live entry and no miss in flight holds, the
+fill engine takes only an owner that has its answer and gives back only a
+fill it took, and a Data answer reaches the fabric-in register in the cycle
+after the port with the same header. Settings and the followed entry are
+free inputs held constant after reset. The unbounded proof (``abc pdr``) did
+not finish within 300 s at 4 entries, so the result is bounded. Without the
+fix that keeps a miss sent from P2 out of ``R_WAIT`` until its event arrives,
+the same run fails at step 3 with two live entries on one line.
 
 ``bd_err_log`` counts reports by ``syndrome_class`` of ``bd_pkg``, and the
 wrapper computes the expected class counts, the logged record (lowest
@@ -125,6 +156,11 @@ and disable themselves while ``rst_n`` is not 1.
    * - ``formal_sva_regs``
      - ``bd_err_log_sva``
      - the ``regs`` unit testbench, which needs ``dv/tests/regs/regs_dpi.c``
+   * - ``rac``, every top-level test
+     - ``bd_rac_chk`` (``a_one_entry_per_line``, ``a_act_once``,
+       ``a_retry_in_window``, with a cover each)
+     - the ``rac`` unit testbench, and the top-level testbench, which binds
+       every unit's checker
 
 Not covered
 -----------

@@ -37,7 +37,12 @@ package bd_pkg;
   // transaction resources
   localparam int NUM_TRK = NUM_CORES * (1 << TXN_ID_W);
   localparam int TRK_W = CORE_W + TXN_ID_W;
+  // the formal proofs of the RAC run with fewer entries
+`ifdef BD_RAC_ENTRIES
+  localparam int NUM_RAC = `BD_RAC_ENTRIES;
+`else
   localparam int NUM_RAC = 64;
+`endif
   localparam int RAC_W = 6;
   localparam int NUM_FWD = 16;
   localparam int FWD_W = 4;

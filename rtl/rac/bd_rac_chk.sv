@@ -182,15 +182,6 @@ module bd_rac_chk
   logic [NUM_RAC-1:0] late;
   logic backoff_late;
 
-  function automatic logic [DELAY_W-1:0] retry_window(
-      input logic [7:0] base, input logic [ATTEMPT_W-1:0] attempt, input logic escalated);
-    logic [8+(1<<ATTEMPT_W)-1:0] scaled;
-    scaled = (8 + (1 << ATTEMPT_W))'(base) << (attempt - 1'b1);
-    if (escalated) retry_window = DELAY_W'(base);
-    else if (scaled > (8 + (1 << ATTEMPT_W))'(BACKOFF_CAP)) retry_window = DELAY_W'(BACKOFF_CAP);
-    else retry_window = DELAY_W'(scaled);
-    if (retry_window == '0) retry_window = DELAY_W'(1);
-  endfunction
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -49,6 +49,17 @@ package bd_rac_pkg;
     else grant_fits = (grant == GRANT_E) || (grant == GRANT_M);
   endfunction
 
+  // the window a retry is drawn from, as the checkers expect it
+  function automatic logic [DELAY_W-1:0] retry_window(
+      input logic [7:0] base, input logic [ATTEMPT_W-1:0] attempt, input logic escalated);
+    logic [8+(1<<ATTEMPT_W)-1:0] scaled;
+    scaled = (8 + (1 << ATTEMPT_W))'(base) << (attempt - 1'b1);
+    if (escalated) retry_window = DELAY_W'(base);
+    else if (scaled > (8 + (1 << ATTEMPT_W))'(BACKOFF_CAP)) retry_window = DELAY_W'(BACKOFF_CAP);
+    else retry_window = DELAY_W'(scaled);
+    if (retry_window == '0) retry_window = DELAY_W'(1);
+  endfunction
+
   function automatic logic [NUM_RAC-1:0] rac_hot(input rac_idx_t r);
     rac_hot = NUM_RAC'(1) << r;
   endfunction

@@ -312,7 +312,8 @@ tracker, the egress or the banks are open until those parts are built.
      - ``rac_filling``, ``rac_served`` and ``rac_merge_closed`` refer to the
        current request only, so a new request is remote from its
        ``EVT_MISS``. The old fill's lock is held by the release record.
-     - ``rac`` (open)
+     - ``rac`` (a copy of the previous Data after the next miss),
+       ``formal/bd_rac.sby``; the tracker's release record is open
    * - RF-02
      - A reader of the previous request waits for a full response buffer.
        The next request of r is mergeable, a new reader joins the same list
@@ -321,7 +322,7 @@ tracker, the egress or the banks are open until those parts are built.
      - The readers of the current request and those left from the previous
        one are separate lists. The next GetS of r waits only for the old
        list, which drains as its core takes its lines.
-     - ``rac`` (open)
+     - ``rac`` (Unblock held back while the entry is reused)
    * - RF-03
      - The Data arrives while a dirty victim waits for a write-back buffer
        entry. The engine fills the victim's way before the victim is out.
@@ -335,7 +336,7 @@ tracker, the egress or the banks are open until those parts are built.
      - serious
      - The port checks and the RAC checks are conditions of both paths. A
        failing answer writes nothing and is dropped, logged and counted.
-     - ``rac`` (fault phases), ``top_faults``
+     - ``rac`` (fault phases, a copy of the previous Data), ``top_faults``
    * - RF-05
      - A poisoned Data reaches the core and the array as good data.
      - serious

@@ -15,26 +15,17 @@ Targets and tests
 
    * - Item
      - Reason
-   * - Remote reads reach 0.474 line per cycle against 0.5 (``top_remote_bw``,
+   * - Remote reads reach 0.470 line per cycle against 0.5 (``top_remote_bw``,
        marked ``known``).
-     - With the 120-cycle round trip at the fabric ports, each of the 64
-       transaction IDs must turn around in 128 cycles. The second beat and
-       the GrantAck take two of the eight left, so the block has 6. It takes
-       13.6 on average: 7.9 from the core request to the GetS on the REQ
-       port, 5.0 from the DAT to the first beat and 0.7 from the GrantAck to
-       the next request on the ID. Two attempts at the RTL were made. The
-       DAT to first beat path is long because a GetS fill still reads the
-       RAC line buffer so that readers merged in the cycle the data arrives
-       are served.
-   * - A core's request to one bank can wait past the 4,000-cycle bound while
-       the same core streams hits to another bank (``top_hit_other_bank``,
-       marked ``known``).
-     - With seed 1, the RdS of core 0 for line 0x0000350283 in bank 3 is taken
-       at cycle 780 and its first beat leaves at 5224, once the stream to
-       bank 0 has stopped. The first report is at cycle 4779 ("outstanding
-       over 4000 cycles"). The revised response reservations of
-       ``design.rst``, which serve one core's banks in round-robin order, are
-       not yet in the RTL.
+     - The RAC and fabric ports of the remote path in ``design.rst`` are
+       built: a miss is on the REQ port in the cycle after its P2, and a Data
+       answer's beat 0 two cycles after the DAT port. The tracker still frees
+       an entry through its release pipeline after ``EVT_FILL_DONE``, which
+       adds about six cycles from the GrantAck to the next request's P0, and
+       the egress does not yet present beat 0 in the RAC's write cycle. Both
+       are specified and not built. The testbench's streams put the same
+       request of all eight cores into one set of one bank, so passes also
+       wait in P1 for each other.
    * - Layout signs off for ``bd_wbb`` only (``make pnr``).
      - Two attempts were made on ``bd_bank``. The second routes with no DRC
        violation and meets setup at both corners and hold at the slow corner,
@@ -65,10 +56,10 @@ Design weaknesses
 
    * - Item
      - Reason
-   * - The RAC keeps at most four pending error reports and drops further
-       ones.
-     - A burst of more than four bad responses in consecutive cycles can go
-       uncounted. ``top_faults`` logs 100% of its faults at 2%.
+   * - A request whose only answer is lost or corrupted on the fabric waits
+       forever.
+     - The RAC has no answer timeout. The specified fabric delivers every
+       message, and the testbench's faults are copies added to the traffic.
 
 Verification gaps
 -----------------

@@ -262,6 +262,10 @@ module bd_bank_back
     if (pipe.p2_valid) evt.evt <= p2_evt;
   end
 
+  // the RAC sends a miss to the fabric from this cycle's decision
+  assign evt.p2_valid = pipe.p2_valid && dec_evt_valid;
+  assign evt.p2_evt = p2_evt;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       p3_valid_q <= 1'b0;

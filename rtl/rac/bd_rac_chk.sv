@@ -1,5 +1,6 @@
 module bd_rac_chk
   import bd_pkg::*;
+  import bd_rac_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -7,7 +8,7 @@ module bd_rac_chk
     input bank_evt_t ev[NUM_BANKS],
     input logic [NUM_BANKS-1:0] fill_valid,
     input logic fill_ready[NUM_BANKS],
-    input pass_t fill_pass,
+    input pass_t fill_pass[NUM_BANKS],
     input logic req_valid,
     input logic req_ready,
     input fab_hdr_t req_hdr,
@@ -20,9 +21,20 @@ module bd_rac_chk
     input logic rsv_grant,
     input logic wr_valid,
     input logic [NUM_RAC-1:0] rac_filling,
-    input logic err_valid,
-    input err_src_e err_source,
-    input syndrome_e err_syndrome
+    input logic err_dat_valid,
+    input err_rec_t err_dat_rec,
+    input logic err_rsp_valid,
+    input err_rec_t err_rsp_rec,
+    input rac_state_e st[NUM_RAC],
+    input line_addr_t [NUM_RAC-1:0] addr,
+    input logic [NUM_RAC-1:0][GEN_W-1:0] gen,
+    input logic [NUM_RAC-1:0][ATTEMPT_W-1:0] attempt,
+    input logic [NUM_RAC-1:0] esc,
+    input logic [7:0] backoff_base,
+    input logic dat_take,
+    input logic [NUM_RAC-1:0] dat_hot,
+    input logic rsp_act,
+    input logic [NUM_RAC-1:0] rsp_hot
 );
 
   // fill passes seen installed, per entry, so an Unblock can be matched to one
@@ -35,6 +47,21 @@ module bd_rac_chk
         if (ev_valid[b] && ev[b].kind == EVT_FILL_DONE) filled_q[ev[b].rac] <= 1'b1;
       end
       if (ub_valid && ub_ready) filled_q[ub_hdr.tag.entry] <= 1'b0;
+    end
+  end
+
+  // victims seen out on the event buses, kept apart from the unit's own flags
+  logic [NUM_RAC-1:0] out_seen_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) out_seen_q <= '0;
+    else begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (ev_valid[b] && ev[b].kind == EVT_EVICT_DONE) out_seen_q[ev[b].rac] <= 1'b1;
+      end
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (ev_valid[b] && ev[b].kind == EVT_MISS) out_seen_q[ev[b].trk] <= !ev[b].victim_valid;
+      end
     end
   end
 
@@ -51,20 +78,22 @@ module bd_rac_chk
       ub_hdr
   ));
 
-  a_fill_one_bank :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(fill_valid));
-
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_fill
     a_fill_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
       fill_valid[b] && !fill_ready[b] |=> fill_valid[b] && $stable(
-        fill_pass
+        fill_pass[b]
     ));
 
     a_fill_bank :
     assert property (@(posedge clk) disable iff (!rst_n) fill_valid[b] |-> addr_bank(
-        fill_pass.addr
+        fill_pass[b].addr
     ) == BANK_W'(b));
+
+    // a fill writes the way its victim held, so it waits until the victim is out
+    a_fill_after_victim :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      fill_valid[b] |-> out_seen_q[fill_pass[b].rac]);
   end
 
   // messages to the home
@@ -91,29 +120,107 @@ module bd_rac_chk
   a_filling_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(rac_filling));
 
-  // victims seen out on the event buses, kept apart from the unit's own flags
-  logic [NUM_RAC-1:0] out_seen_q;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) out_seen_q <= '0;
-    else begin
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        if (ev_valid[b] && ev[b].kind == EVT_EVICT_DONE) out_seen_q[ev[b].rac] <= 1'b1;
-      end
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        if (ev_valid[b] && ev[b].kind == EVT_MISS) out_seen_q[ev[b].trk] <= !ev[b].victim_valid;
+  // at most one live entry per line
+  logic [NUM_RAC-1:0] live;
+  logic line_twice;
+
+  always_comb begin
+    line_twice = 1'b0;
+    for (int r = 0; r < NUM_RAC; r++) live[r] = st[r] != R_IDLE;
+    for (int r = 0; r < NUM_RAC; r++) begin
+      for (int s = r + 1; s < NUM_RAC; s++) begin
+        if (live[r] && live[s] && addr[r] == addr[s]) line_twice = 1'b1;
       end
     end
   end
 
-  // a fill writes the way its victim held, so it waits until the victim is out
-  a_fill_after_victim :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (fill_valid != '0) |-> out_seen_q[fill_pass.rac]);
+  a_one_entry_per_line :
+  assert property (@(posedge clk) disable iff (!rst_n) !line_twice);
 
-  a_err_source :
+  c_two_entries_live :
+  cover property (@(posedge clk) disable iff (!rst_n) $countones(live) >= 2);
+
+  // an answer acts at most once per attempt: the tag an entry acted on last
+  // must have changed before it acts again
+  logic [NUM_RAC-1:0] acted_q;
+  logic [NUM_RAC-1:0][GEN_W+ATTEMPT_W-1:0] acted_tag_q;
+  logic [NUM_RAC-1:0] act;
+  logic act_twice;
+
+  always_comb begin
+    act_twice = 1'b0;
+    for (int r = 0; r < NUM_RAC; r++) begin
+      act[r] = (dat_take && dat_hot[r]) || (rsp_act && rsp_hot[r]);
+      if (act[r] && acted_q[r] && acted_tag_q[r] == {gen[r], attempt[r]}) act_twice = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      acted_q <= '0;
+      acted_tag_q <= '0;
+    end else begin
+      for (int r = 0; r < NUM_RAC; r++) begin
+        if (act[r]) begin
+          acted_q[r] <= 1'b1;
+          acted_tag_q[r] <= {gen[r], attempt[r]};
+        end
+      end
+    end
+  end
+
+  a_act_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !act_twice);
+
+  c_act_after_retry :
+  cover property (@(posedge clk) disable iff (!rst_n) (act & acted_q) != '0);
+
+  // a Nacked entry leaves its backoff within its window
+  logic [NUM_RAC-1:0][DELAY_W-1:0] window_q;
+  logic [NUM_RAC-1:0][DELAY_W-1:0] waited_q;
+  logic [NUM_RAC-1:0] late;
+  logic backoff_late;
+
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      window_q <= '0;
+      waited_q <= '0;
+    end else begin
+      for (int r = 0; r < NUM_RAC; r++) begin
+        if (st[r] == R_BACKOFF) waited_q[r] <= waited_q[r] + 1'b1;
+        else waited_q[r] <= '0;
+        if (st[r] == R_BACKOFF && waited_q[r] == '0)
+          window_q[r] <= retry_window(backoff_base, attempt[r], esc[r]);
+      end
+    end
+  end
+
+  logic capped;
+
+  always_comb begin
+    capped = 1'b0;
+    for (int r = 0; r < NUM_RAC; r++) begin
+      late[r] = (st[r] == R_BACKOFF) && (waited_q[r] != '0) && (waited_q[r] >= window_q[r]);
+      if (st[r] == R_BACKOFF && waited_q[r] == DELAY_W'(BACKOFF_CAP - 1)) capped = 1'b1;
+    end
+    backoff_late = late != '0;
+  end
+
+  a_retry_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n) !backoff_late);
+
+  c_capped_window :
+  cover property (@(posedge clk) disable iff (!rst_n) capped);
+
+  a_err_dat_source :
   assert property (@(posedge clk) disable iff (!rst_n)
-    err_valid |-> err_source == ERR_SRC_RAC && err_syndrome != SYN_NONE);
+    err_dat_valid |-> err_dat_rec.source == ERR_SRC_RAC && err_dat_rec.syndrome != SYN_NONE);
+
+  a_err_rsp_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    err_rsp_valid |-> err_rsp_rec.source == ERR_SRC_RAC && err_rsp_rec.syndrome != SYN_NONE);
 
 endmodule
 
@@ -124,7 +231,7 @@ bind bd_rac bd_rac_chk u_bd_rac_chk (
     .ev(ev),
     .fill_valid(fill_valid),
     .fill_ready(fill_ready),
-    .fill_pass(b_pass),
+    .fill_pass(fill_pass),
     .req_valid(req_out.valid),
     .req_ready(req_out.ready),
     .req_hdr(req_out.hdr),
@@ -137,7 +244,18 @@ bind bd_rac bd_rac_chk u_bd_rac_chk (
     .rsv_grant(rsp.rsv_grant),
     .wr_valid(rsp.wr_valid),
     .rac_filling(wake.rac_filling),
-    .err_valid(err.valid),
-    .err_source(err.rec.source),
-    .err_syndrome(err.rec.syndrome)
+    .err_dat_valid(err_dat.valid),
+    .err_dat_rec(err_dat.rec),
+    .err_rsp_valid(err_rsp.valid),
+    .err_rsp_rec(err_rsp.rec),
+    .st(state.st),
+    .addr(state.addr),
+    .gen(state.gen),
+    .attempt(state.attempt),
+    .esc(state.esc),
+    .backoff_base(cfg.backoff_base),
+    .dat_take(ans.dat_take),
+    .dat_hot(ans.dat_hot),
+    .rsp_act(ans.rsp_nack || ans.rsp_grant),
+    .rsp_hot(ans.rsp_hot)
 );

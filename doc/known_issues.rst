@@ -48,9 +48,6 @@ Targets and tests
        meets by the synthesis estimate only once its high-fanout nets are
        buffered. Granting reservations a cycle after the request, or giving
        each bank its own credits, is the RTL fix.
-   * - The tracker synthesized alone misses 384 MHz by 282 ps.
-     - The lock lookup reads the owner's state through a 64-way multiplexer.
-       In the whole design the same path has a full cycle and meets.
 
 Design weaknesses
 -----------------

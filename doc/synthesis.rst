@@ -153,11 +153,11 @@ class ends near zero slack.
      - 40
      - +6
    * - ``bd_tracker``
-     - 268,797
-     - 17,739
-     - 36,396
+     - 223,147 (268,797 before)
+     - 17,697 (17,739 before)
+     - 30,075
      - 8
-     - -282
+     - +44 (-282 before)
    * - ``bd_wbb``
      - 19,474
      - 3,518
@@ -262,13 +262,6 @@ miss it in other runs and need an RTL change.
        over the message masked by a constant table, so that the CRC is a
        tree of depth log2 of the message width whatever the synthesis
        settings.
-   * - ``lookup[1].addr[7]`` to ``lookup[1].trk_mergeable`` of
-       ``bd_tracker`` synthesized alone, with 781 ps at both ports
-     - 282 ps, depth 33
-     - Compute ``trk_remote`` and ``trk_mergeable`` for each entry in
-       parallel with the address compare and pick them with the one-hot
-       first match, instead of encoding the owner's index and reading
-       ``entries[owner]`` through a 64-way multiplexer.
    * - ``g_bank[0].u_bank.p2_pass_q[561]`` to ``g_bank[2].u_bank.p1_dir_q``,
        timed under ideal clocks before buffering
      - 1,032 ps, depth 35
@@ -282,10 +275,23 @@ miss it in other runs and need an RTL change.
 The last path meets by the estimate only once its nets of 46 and 109 loads
 are buffered, so it is the first to watch in a layout of the whole top.
 
-In the whole top the tracker lookup runs from a bank's P1 register to its P2
-register with the whole cycle, and meets. Alone, the tracker has only the
-40% of the cycle that the port budgets leave, which is also its budget in a
-layout unit by unit.
+The tracker synthesized alone has only the 40% of the cycle that the port
+budgets leave for its lock lookup, which is also its budget in a layout unit
+by unit. The lookup computes each entry's answers (``trk_remote``,
+``trk_mergeable``) beside the address compare and selects them with an AND-OR
+over the match vector, and the owner's index comes from a tree of pairs
+(``first_index``). Its worst path now runs from ``lookup[0].addr`` to
+``trk_owner`` with +44 ps and depth 14 (``make synth-unit UNIT=bd_tracker``).
+
+The tracker's size before the change came from reads of the 64-entry array
+by an encoded index: each core's snoop slot and each core's snoop response
+check read a whole entry, 16 reads in all. One entry a cycle now loads the
+snoop slots of all its cores, and snoop responses are checked one a cycle,
+which brought the two parts from 26,246 and 29,920 cells to 6,054 and 10,597
+(each synthesized alone). Most of what remains is the four release engines
+(about 19,000 cells each, with the address compare of every entry and the
+64 by 64 wait order), the 64 entries with their event selection (about 620
+cells each), the pass slots (22,601) and the age matrix (16,267).
 
 Layout results
 --------------

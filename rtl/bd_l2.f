@@ -36,6 +36,7 @@ rtl/bank/bd_bank_decode.sv
 rtl/bank/bd_bank.sv
 rtl/trk/bd_trk_pkg.sv
 rtl/trk/bd_trk_age.sv
+rtl/trk/bd_trk_oldest.sv
 rtl/trk/bd_trk_entry.sv
 rtl/trk/bd_trk_lookup.sv
 rtl/trk/bd_trk_pass.sv

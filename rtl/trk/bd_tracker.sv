@@ -39,6 +39,7 @@ module bd_tracker
   line_addr_t fwd_addr_q[NUM_FWD];
   logic [NUM_FWD-1:0] fwd_wake_q;
   logic [NUM_FWD-1:0] fwd_wake_now;
+  logic [NUM_BANKS-1:0] owner_missing;
 
   // write-back buffer retirements
   logic [HISTORY-1:0] retire_valid_q;
@@ -109,6 +110,10 @@ module bd_tracker
     localparam core_t CORE = core_t'(e / (1 << TXN_ID_W));
     localparam txn_id_t ID = txn_id_t'(e % (1 << TXN_ID_W));
 
+    bank_t home;
+
+    assign home = entries[e].bank;
+
     always_comb begin
       ctl[e] = '0;
 
@@ -117,26 +122,20 @@ module bd_tracker
       ctl[e].alloc_op = alloc.req[CORE].op;
       ctl[e].alloc_addr = alloc.req[CORE].addr;
 
-      // events naming the entry, and the fill of the entry it merged on
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        if (evt_valid[b] && evt_data[b].trk == trk_idx_t'(e) &&
-            evt_data[b].kind inside {EVT_GRANT, EVT_WAIT, EVT_MERGE, EVT_SNOOP, EVT_MISS,
-                                     EVT_EVICT_DONE, EVT_FILL_DONE, EVT_RETRY}) begin
-          ctl[e].evt_hit = 1'b1;
-          ctl[e].evt = evt_data[b];
-          ctl[e].wait_take = arrival_take[b];
-          ctl[e].wbb_take = wbb_take[b];
-        end
-        if (evt_valid[b] && evt_data[b].kind == EVT_FILL_DONE &&
-            entries[e].state == TRK_MERGED && entries[e].merge_owner == evt_data[b].trk)
-        begin
-          ctl[e].fill_merged = 1'b1;
-          ctl[e].fill_way = evt_data[b].way;
-        end
-        if (handoff_bank[b][e]) ctl[e].handoff = 1'b1;
-        if (main_done_bank[b][e]) ctl[e].release_main_done = 1'b1;
-        if (victim_done_bank[b][e]) ctl[e].release_victim_done = 1'b1;
-      end
+      // Every event for an entry comes from the bank of its line, as do the fill of
+      // the entry it merged on and its victim, so one bank's event is selected.
+      ctl[e].evt_hit = evt_valid[home] && evt_data[home].trk == trk_idx_t'(e) &&
+          evt_data[home].kind inside {EVT_GRANT, EVT_WAIT, EVT_MERGE, EVT_SNOOP, EVT_MISS,
+                                      EVT_EVICT_DONE, EVT_FILL_DONE, EVT_RETRY};
+      ctl[e].evt = evt_data[home];
+      ctl[e].wait_take = arrival_take[home];
+      ctl[e].wbb_take = wbb_take[home];
+      ctl[e].fill_merged = evt_valid[home] && evt_data[home].kind == EVT_FILL_DONE &&
+          entries[e].state == TRK_MERGED && entries[e].merge_owner == evt_data[home].trk;
+      ctl[e].fill_way = evt_data[home].way;
+      ctl[e].handoff = handoff_bank[home][e];
+      ctl[e].release_main_done = main_done_bank[home][e];
+      ctl[e].release_victim_done = victim_done_bank[home][e];
 
       ctl[e].grant_ack = grant_ack[e];
       ctl[e].wbb_wake = wake.wbb_retire && wake.wbb_retire_addr == entries[e].addr;
@@ -198,8 +197,10 @@ module bd_tracker
     // ages are set at a request's first wait and at a forward's first wait
     always_comb begin
       insert[b] = '0;
-      if (evt_valid[b] && evt_data[b].kind == EVT_WAIT && !entries[evt_data[b].trk].aged)
-        insert[b][int'(evt_data[b].trk)] = 1'b1;
+      for (int e = 0; e < NUM_TRK; e++) begin
+        insert[b][e] = evt_valid[b] && evt_data[b].kind == EVT_WAIT &&
+            evt_data[b].trk == trk_idx_t'(e) && !entries[e].aged;
+      end
       if (evt_valid[b] && evt_data[b].kind == EVT_FWD_RESULT &&
           evt_data[b].fwd_result == FWDR_WAIT && !fwd_woken_q[evt_data[b].fwd])
         insert[b][NUM_TRK+int'(evt_data[b].fwd)] = 1'b1;
@@ -226,6 +227,16 @@ module bd_tracker
 
   // forward waiters
   always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      owner_missing[b] = 1'b0;
+      for (int e = 0; e < NUM_TRK; e++) begin
+        if (evt_data[b].owner == trk_idx_t'(e) && entries[e].state == TRK_MISS)
+          owner_missing[b] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
     fwd_wake_now = '0;
     for (int b = 0; b < NUM_BANKS; b++) begin
       fwd_wake_now = fwd_wake_now | fwd_handoff_bank[b];
@@ -250,8 +261,7 @@ module bd_tracker
             fwd_waiting_q[evt_data[b].fwd] <= !arrival_take[b];
             fwd_addr_q[evt_data[b].fwd] <= evt_data[b].addr;
             // with the line held by a miss or a recall only reads count as servable
-            fwd_all_q[evt_data[b].fwd] <= !evt_data[b].owner_is_fwd &&
-                (entries[evt_data[b].owner].state != TRK_MISS);
+            fwd_all_q[evt_data[b].fwd] <= !evt_data[b].owner_is_fwd && !owner_missing[b];
           end else begin
             fwd_waiting_q[evt_data[b].fwd] <= 1'b0;
             fwd_woken_q[evt_data[b].fwd]   <= 1'b0;

@@ -10,21 +10,24 @@ module bd_trk_lookup
     bd_lookup_if.trk lookup
 );
 
-  logic [NUM_TRK-1:0] main_match;
-  logic [NUM_TRK-1:0] held_locked;
-  logic [NUM_TRK-1:0] held_reserved;
-  trk_idx_t owner;
-  logic owner_main;
+  logic [ NUM_TRK-1:0] main_match;
+  logic [ NUM_TRK-1:0] main_held;
+  logic [ NUM_TRK-1:0] held_locked;
+  logic [ NUM_TRK-1:0] held_reserved;
+  logic [ NUM_TRK-1:0] remote;
+  logic [ NUM_TRK-1:0] mergeable;
   logic [NUM_WAYS-1:0] locked_ways;
 
-  // address match against every lock
+  // address match against every lock, and what each entry would answer as the owner
   always_comb begin
     for (int e = 0; e < NUM_TRK; e++) begin
       main_match[e] = entries[e].addr == lookup.addr;
-      held_locked[e] = (holds_line(entries[e].state, entries[e].release_main) && main_match[e]) ||
-          (holds_victim(entries[e].vstate, entries[e].release_victim) &&
-           entries[e].victim_addr == lookup.addr);
+      main_held[e] = holds_line(entries[e].state, entries[e].release_main) && main_match[e];
+      held_locked[e] = main_held[e] || (holds_victim(entries[e].vstate, entries[e].release_victim)
+                                        && entries[e].victim_addr == lookup.addr);
       held_reserved[e] = entries[e].reserved && main_match[e];
+      remote[e] = main_held[e] && (entries[e].state == TRK_MISS) && !rac_filling[e];
+      mergeable[e] = (entries[e].op == REQ_RDS) && (entries[e].msg_type == MSG_GETS);
     end
   end
 
@@ -49,17 +52,16 @@ module bd_trk_lookup
 
   assign lookup.trk_locked_ways = locked_ways;
 
-  // a real lock outranks a reservation for a woken waiter
-  assign owner = (held_locked != '0) ? first_index(held_locked) : first_index(held_reserved);
-  assign owner_main = holds_line(
-      entries[owner].state, entries[owner].release_main
-  ) && main_match[owner];
-
+  // A line held by more than one entry is held only by granted readers of one fill,
+  // none of them missing, so the owner's answers are an AND-OR over the matches.
+  // A real lock outranks a reservation for a woken waiter.
   assign lookup.trk_hit = lookup.valid && ((held_locked != '0) || (held_reserved != '0));
-  assign lookup.trk_owner = owner;
-  assign lookup.trk_remote = lookup.trk_hit && (held_locked != '0) && owner_main &&
-      (entries[owner].state == TRK_MISS) && !rac_filling[owner];
-  assign lookup.trk_mergeable = lookup.trk_remote && (entries[owner].op == REQ_RDS) &&
-      (entries[owner].msg_type == MSG_GETS);
+  assign lookup.trk_owner = (held_locked != '0) ? first_index(
+      held_locked
+  ) : first_index(
+      held_reserved
+  );
+  assign lookup.trk_remote = lookup.valid && ((held_locked & remote) != '0);
+  assign lookup.trk_mergeable = lookup.valid && ((held_locked & remote & mergeable) != '0);
 
 endmodule

@@ -99,13 +99,28 @@ package bd_trk_pkg;
         (state == TRK_SNP_DONE) || (state == TRK_MISS) || (state == TRK_GRANTED);
   endfunction
 
+  function automatic line_addr_t snoop_addr(input logic snp_victim, input line_addr_t victim_addr,
+                                            input line_addr_t addr);
+    snoop_addr = snp_victim ? victim_addr : addr;
+  endfunction
+
   function automatic logic holds_victim(input vic_state_e vstate, input logic release_victim);
     holds_victim = release_victim || (vstate != VIC_NONE);
   endfunction
 
+  // lowest set bit, found by a tree of pairs so that the depth grows with log2 of the width
   function automatic logic [TRK_W-1:0] first_index(input logic [NUM_TRK-1:0] vector);
-    first_index = '0;
-    for (int i = NUM_TRK - 1; i >= 0; i--) if (vector[i]) first_index = TRK_W'(i);
+    logic [NUM_TRK-1:0] any;
+    logic [  TRK_W-1:0] index[NUM_TRK];
+    any = vector;
+    for (int i = 0; i < NUM_TRK; i++) index[i] = '0;
+    for (int level = 0; level < TRK_W; level++) begin
+      for (int i = 0; i < (NUM_TRK >> (level + 1)); i++) begin
+        index[i] = any[2*i] ? index[2*i] : (index[2*i+1] | (TRK_W'(1) << level));
+        any[i]   = any[2*i] || any[2*i+1];
+      end
+    end
+    first_index = any[0] ? index[0] : '0;
   endfunction
 
 endpackage

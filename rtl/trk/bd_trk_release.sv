@@ -148,13 +148,16 @@ module bd_trk_release
   end
 
   // oldest tracker waiter, oldest forward waiter
+  bd_trk_oldest #(
+      .N(NUM_TRK),
+      .SLOTS(NUM_SLOTS)
+  ) u_oldest (
+      .waiting(waiting),
+      .older  (older),
+      .oldest (oldest)
+  );
+
   always_comb begin
-    for (int e = 0; e < NUM_TRK; e++) begin
-      oldest[e] = waiting[e];
-      for (int j = 0; j < NUM_TRK; j++) begin
-        if (waiting[j] && older[j][e]) oldest[e] = 1'b0;
-      end
-    end
     for (int f = 0; f < NUM_FWD; f++) begin
       fwd_oldest[f]  = fwd_match[f];
       fwd_blocked[f] = 1'b0;

@@ -27,17 +27,20 @@ module bd_trk_srsp
   logic [NUM_CORES-1:0] is_data;
   logic [NUM_CORES-1:0] is_gack;
   logic [NUM_CORES-1:0] gack_wait;
-  logic [NUM_CORES-1:0] snp_ok;
   logic [NUM_CORES-1:0] gack_ok;
-  logic [NUM_CORES-1:0] bad;
-  logic [NUM_CORES-1:0] wants_write;
+  logic [NUM_CORES-1:0] gack_bad;
   logic [NUM_CORES-1:0] fire;
-  trk_idx_t snp_entry[NUM_CORES];
   trk_idx_t gack_entry[NUM_CORES];
 
-  logic [NUM_CORES-1:0] write_gnt;
-  core_t write_idx;
-  logic write_valid;
+  logic [NUM_CORES-1:0] check_req;
+  logic [NUM_CORES-1:0] check_gnt;
+  core_t check_core;
+  logic check_valid;
+  trk_idx_t check_entry;
+  line_addr_t check_target;
+  logic check_expected;
+  logic check_ok;
+  logic check_bad;
 
   logic [NUM_CORES-1:0] err_pending_q;
   err_rec_t err_q[NUM_CORES];
@@ -45,21 +48,12 @@ module bd_trk_srsp
   core_t err_idx;
   logic err_any;
 
-  // checks per core
+  // GrantAcks, checked per core against the core's own entries
   always_comb begin
     for (int c = 0; c < NUM_CORES; c++) begin
-      trk_idx_t   e;
-      line_addr_t target;
       is_snp[c] = (srsp[c].op == SRSP_SNPACK) || (srsp[c].op == SRSP_SNPACKDATA);
       is_data[c] = srsp[c].op == SRSP_SNPACKDATA;
       is_gack[c] = srsp[c].op == SRSP_GRANTACK;
-
-      e = srsp[c].tag[TRK_W-1:0];
-      target = entries[e].snp_victim ? entries[e].victim_addr : entries[e].addr;
-      snp_entry[c] = e;
-      snp_ok[c] = !srsp[c].tag[SNP_TAG_FWD_BIT] && entries[e].pending[c] &&
-          !entries[e].unsent[c] && !(slot_valid[c] && slot_entry[c] == e) &&
-          srsp[c].addr == target;
 
       gack_entry[c] = {core_t'(c), srsp[c].id};
       gack_ok[c] = (entries[gack_entry[c]].state == TRK_GRANTED) &&
@@ -70,46 +64,69 @@ module bd_trk_srsp
       gack_wait[c] = srsp_valid[c] && is_gack[c] && ((entries[gack_entry[c]].state == TRK_MISS) ||
           (entries[gack_entry[c]].state == TRK_MERGED)) &&
           (entries[gack_entry[c]].addr == srsp[c].addr);
-
-      bad[c] = srsp_valid[c] && ((is_snp[c] && !snp_ok[c]) ||
-          (is_gack[c] && !gack_ok[c] && !gack_wait[c]));
-      wants_write[c] = srsp_valid[c] && is_data[c] && snp_ok[c];
+      gack_bad[c] = srsp_valid[c] && is_gack[c] && !gack_ok[c] && !gack_wait[c];
     end
   end
 
-  // one line of snoop data a cycle goes into the buffer
-  bd_rr_arb #(
-      .N(NUM_CORES)
-  ) u_write_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .req(wants_write),
-      .advance(write_valid),
-      .gnt(write_gnt),
-      .gnt_idx(write_idx),
-      .gnt_valid(write_valid)
-  );
-
-  // a response waits only for the buffer write port or for its core's error slot
+  // Snoop responses are checked one a cycle, which keeps the read of the tagged
+  // entry to one. A core is picked only with its error slot free, so that its
+  // ready does not wait for the check.
   always_comb begin
     for (int c = 0; c < NUM_CORES; c++) begin
-      srsp_ready[c] = (!wants_write[c] || write_gnt[c]) && (!bad[c] || !err_pending_q[c]) &&
-          !gack_wait[c];
+      check_req[c] = srsp_valid[c] && is_snp[c] && !err_pending_q[c];
+    end
+  end
+
+  bd_rr_arb #(
+      .N(NUM_CORES)
+  ) u_check_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(check_req),
+      .advance(check_valid),
+      .gnt(check_gnt),
+      .gnt_idx(check_core),
+      .gnt_valid(check_valid)
+  );
+
+  always_comb begin
+    check_entry = srsp[check_core].tag[TRK_W-1:0];
+    check_target = '0;
+    check_expected = 1'b0;
+    for (int e = 0; e < NUM_TRK; e++) begin
+      if (check_entry == trk_idx_t'(e)) begin
+        check_target = check_target |
+            snoop_addr(entries[e].snp_victim, entries[e].victim_addr, entries[e].addr);
+        check_expected = check_expected || (entries[e].pending[check_core] &&
+                                            !entries[e].unsent[check_core]);
+      end
+    end
+    check_ok = check_valid && !srsp[check_core].tag[SNP_TAG_FWD_BIT] && check_expected &&
+        !(slot_valid[check_core] && slot_entry[check_core] == check_entry) &&
+        srsp[check_core].addr == check_target;
+    check_bad = check_valid && !check_ok;
+  end
+
+  // a GrantAck waits only for its entry's grant or for its core's error slot
+  always_comb begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (srsp_valid[c] && is_snp[c]) srsp_ready[c] = check_gnt[c];
+      else srsp_ready[c] = (!gack_bad[c] || !err_pending_q[c]) && !gack_wait[c];
       fire[c] = srsp_valid[c] && srsp_ready[c];
     end
   end
 
-  assign ram_wen = write_valid;
-  assign ram_waddr = snp_entry[write_idx];
-  assign ram_wdata = srsp[write_idx].data;
-  assign ram_poison = |srsp[write_idx].poison;
+  assign ram_wen = check_ok && is_data[check_core];
+  assign ram_waddr = check_entry;
+  assign ram_wdata = srsp[check_core].data;
+  assign ram_poison = |srsp[check_core].poison;
 
   // effects on the entries
   always_comb begin
     for (int e = 0; e < NUM_TRK; e++) begin
       grant_ack[e] = 1'b0;
       for (int c = 0; c < NUM_CORES; c++) begin
-        snp_count[e][c] = fire[c] && is_snp[c] && snp_ok[c] && snp_entry[c] == trk_idx_t'(e);
+        snp_count[e][c] = check_ok && check_gnt[c] && (check_entry == trk_idx_t'(e));
         if (fire[c] && is_gack[c] && gack_ok[c] && gack_entry[c] == trk_idx_t'(e))
           grant_ack[e] = 1'b1;
       end
@@ -135,7 +152,7 @@ module bd_trk_srsp
       for (int c = 0; c < NUM_CORES; c++) err_q[c] <= '0;
     end else begin
       for (int c = 0; c < NUM_CORES; c++) begin
-        if (fire[c] && bad[c]) begin
+        if ((check_bad && check_gnt[c]) || (fire[c] && gack_bad[c])) begin
           err_pending_q[c] <= 1'b1;
           err_q[c].syndrome <= is_gack[c] ? SYN_GRANTACK_NONE : SYN_SNP_NOT_PENDING;
           err_q[c].source <= ERR_SRC_TRACKER;

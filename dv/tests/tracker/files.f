@@ -15,6 +15,7 @@ rtl/trk/bd_trk_pkg.sv
 rtl/trk/bd_trk_entry.sv
 rtl/trk/bd_trk_lookup.sv
 rtl/trk/bd_trk_age.sv
+rtl/trk/bd_trk_oldest.sv
 rtl/trk/bd_trk_release.sv
 rtl/trk/bd_trk_snoop.sv
 rtl/trk/bd_trk_srsp.sv

@@ -23,6 +23,7 @@ rtl/ram/bd_ram_sp.sv
 rtl/ram/bd_ram_1r1w.sv
 rtl/ecc/bd_secded_enc.sv
 rtl/ecc/bd_secded_dec.sv
+rtl/io/bd_core_srsp.sv
 rtl/io/bd_core_ingress.sv
 rtl/io/bd_core_egress.sv
 rtl/io/bd_fab_in.sv

@@ -2,6 +2,7 @@ rtl/common/bd_fifo_chk.sv
 rtl/common/bd_rr_arb_chk.sv
 rtl/ram/bd_ram_sp_chk.sv
 rtl/ram/bd_ram_1r1w_chk.sv
+rtl/io/bd_core_srsp_chk.sv
 rtl/io/bd_core_ingress_chk.sv
 rtl/io/bd_core_egress_chk.sv
 rtl/io/bd_fab_in_chk.sv

@@ -39,7 +39,6 @@ module bd_core_ingress
 );
 
   localparam int REQ_W = $bits(core_req_t);
-  localparam int SRSP_W = $bits(srsp_line_t);
   localparam int NUM_ERR_SRC = 2 * NUM_CORES;
   localparam int ERR_SRC_W = $clog2(NUM_ERR_SRC);
 
@@ -244,167 +243,49 @@ module bd_core_ingress
     );
   end
 
-  // snoop responses and write-backs
-  logic [NUM_CORES-1:0] srsp_push;
-  logic [NUM_CORES-1:0] srsp_space;
-  srsp_line_t [NUM_CORES-1:0] srsp_in;
-  logic [NUM_CORES-1:0] srsp_head_valid;
-  logic [NUM_CORES-1:0] srsp_pop;
-  logic [NUM_CORES-1:0] pend_valid_q;
-  core_srsp_op_e [NUM_CORES-1:0] pend_op_q;
-  snp_tag_t [NUM_CORES-1:0] pend_tag_q;
-  txn_id_t [NUM_CORES-1:0] pend_id_q;
-  line_addr_t [NUM_CORES-1:0] pend_addr_q;
-  beat_t [NUM_CORES-1:0] pend_data_q;
-  logic [NUM_CORES-1:0] pend_poison_q;
+  // snoop responses and write-backs, in arrival order per core
+  logic [NUM_CORES-1:0] wb_valid;
+  // verilator lint_off UNUSEDSIGNAL
+  // read only by the bound checker
   logic [NUM_CORES-1:0] wb_wait_q;
-  line_addr_t [NUM_CORES-1:0] wb_wait_addr_q;
-  bank_t [NUM_CORES-1:0] wb_wait_bank_q;
-  logic [NUM_CORES-1:0] wb_done;
+  // verilator lint_on UNUSEDSIGNAL
   logic [NUM_CORES-1:0][NUM_BANKS-1:0] wb_offer;
   logic [NUM_CORES-1:0][NUM_BANKS-1:0] wb_taken;
 
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_srsp
-    logic take;
-    logic two_beat;
-    logic beat_err;
-    logic completes;
-    logic single;
-    line_addr_t addr;
-    core_srsp_op_e op;
-    logic head_go;
-    logic head_wb;
-    logic head_fwd;
-    logic from_port;
-    logic taken;
-    logic [SRSP_W-1:0] head;
-
-    assign op = core_srsp_op_e'(core_srsp_op[c]);
-    assign addr = core_srsp_addr[c][PA_W-1:LINE_OFFSET_W];
-    assign two_beat = (op == SRSP_SNPACKDATA) || (op == SRSP_WBDATA);
-
-    assign core_srsp_ready[c] = init.fabric_open && srsp_space[c] && !srsp_err_valid_q[c];
-    assign take = core_srsp_valid[c] && core_srsp_ready[c];
-
-    // beat assembly
-    assign single = take && !core_srsp_beat[c] && !two_beat;
-    assign completes = take && core_srsp_beat[c] && pend_valid_q[c] && two_beat &&
-        (pend_op_q[c] == op);
-    assign beat_err = take && (core_srsp_beat[c] ? !completes : pend_valid_q[c]);
-    assign srsp_push[c] = single || completes;
-
-    always_comb begin
-      srsp_in[c] = '0;
-      srsp_in[c].core = core_t'(c);
-      srsp_in[c].op = op;
-      srsp_in[c].tag = core_srsp_tag[c];
-      srsp_in[c].id = core_srsp_id[c];
-      srsp_in[c].addr = addr;
-      if (completes) begin
-        srsp_in[c].tag = pend_tag_q[c];
-        srsp_in[c].id = pend_id_q[c];
-        srsp_in[c].addr = pend_addr_q[c];
-        srsp_in[c].poison = {core_srsp_poison[c], pend_poison_q[c]};
-        srsp_in[c].data = {core_srsp_data[c], pend_data_q[c]};
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        pend_valid_q[c] <= 1'b0;
-      end else if (take && !core_srsp_beat[c]) begin
-        pend_valid_q[c] <= two_beat;
-      end else if (completes) begin
-        pend_valid_q[c] <= 1'b0;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (take && !core_srsp_beat[c] && two_beat) begin
-        pend_op_q[c] <= op;
-        pend_tag_q[c] <= core_srsp_tag[c];
-        pend_id_q[c] <= core_srsp_id[c];
-        pend_addr_q[c] <= addr;
-        pend_poison_q[c] <= core_srsp_poison[c];
-        pend_data_q[c] <= core_srsp_data[c];
-      end
-    end
-
-    // a beat out of order is dropped, and so is a half-built message cut off by a new beat 0
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        srsp_err_valid_q[c] <= 1'b0;
-      end else if (beat_err) begin
-        srsp_err_valid_q[c] <= 1'b1;
-      end else if (err_gnt[NUM_CORES+c]) begin
-        srsp_err_valid_q[c] <= 1'b0;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (beat_err) begin
-        srsp_err_rec_q[c].syndrome <= SYN_SRSP_BEAT;
-        srsp_err_rec_q[c].source <= ERR_SRC_CORE;
-        srsp_err_rec_q[c].msg_type <= 5'(core_srsp_beat[c] ? op : pend_op_q[c]);
-        srsp_err_rec_q[c].src_node <= '0;
-        srsp_err_rec_q[c].core <= core_t'(c);
-        srsp_err_rec_q[c].addr <= core_srsp_beat[c] ? addr : pend_addr_q[c];
-      end
-    end
-
-    bd_fifo #(
-        .WIDTH(SRSP_W),
+    bd_core_srsp #(
+        .CORE (c),
         .DEPTH(SRSP_QUEUE_DEPTH)
-    ) u_queue (
+    ) u_srsp (
         .clk(clk),
         .rst_n(rst_n),
-        .in_valid(srsp_push[c] && !(from_port && taken)),
-        .in_ready(srsp_space[c]),
-        .in_data(srsp_in[c]),
-        .out_valid(srsp_head_valid[c]),
-        .out_ready(srsp_pop[c]),
-        .out_data(head),
-        // verilator lint_off PINCONNECTEMPTY
-        // the fill level is not needed, in_ready says enough
-        .count()
-        // verilator lint_on PINCONNECTEMPTY
+        .open(init.fabric_open),
+        .in_valid(core_srsp_valid[c]),
+        .in_ready(core_srsp_ready[c]),
+        .in_op(core_srsp_op_e'(core_srsp_op[c])),
+        .in_id(core_srsp_id[c]),
+        .in_tag(core_srsp_tag[c]),
+        .in_addr(core_srsp_addr[c][PA_W-1:LINE_OFFSET_W]),
+        .in_beat(core_srsp_beat[c]),
+        .in_data(core_srsp_data[c]),
+        .in_poison(core_srsp_poison[c]),
+        .head(srsp_head[c]),
+        .trk_valid(trk_valid[c]),
+        .trk_ready(trk_ready[c]),
+        .fwd_valid(fwd_valid[c]),
+        .fwd_ready(fwd_ready[c]),
+        .wb_valid(wb_valid[c]),
+        .wb_taken(|wb_taken[c]),
+        .wb_wait(wb_wait_q[c]),
+        .evt_valid(evt_valid),
+        .evt_data(evt_data),
+        .err_valid(srsp_err_valid_q[c]),
+        .err_rec(srsp_err_rec_q[c]),
+        .err_taken(err_gnt[NUM_CORES+c])
     );
 
-    // retire in arrival order, nothing passes a write-back still in the bank
-    // With the queue empty, a snoop response or GrantAck is offered in the cycle
-    // it arrives, so a GrantAck frees its ID a cycle sooner. It is queued if not taken.
-    assign from_port = !srsp_head_valid[c] && srsp_push[c] && (srsp_in[c].op != SRSP_WBDATA);
-    assign srsp_head[c] = srsp_head_valid[c] ? srsp_line_t'(head) : srsp_in[c];
-    assign head_go = (srsp_head_valid[c] || from_port) && !wb_wait_q[c];
-    assign head_wb = srsp_head[c].op == SRSP_WBDATA;
-    assign head_fwd = (srsp_head[c].op != SRSP_GRANTACK) && srsp_head[c].tag[SNP_TAG_FWD_BIT];
-    assign trk_valid[c] = head_go && !head_wb && !head_fwd;
-    assign fwd_valid[c] = head_go && !head_wb && head_fwd;
-
     for (genvar b = 0; b < NUM_BANKS; b++) begin : g_offer
-      assign wb_offer[c][b] = head_go && head_wb && (addr_bank(srsp_head[c].addr) == bank_t'(b));
-    end
-
-    assign taken = (trk_valid[c] && trk_ready[c]) || (fwd_valid[c] && fwd_ready[c]);
-    assign srsp_pop[c] = srsp_head_valid[c] && (taken || (|wb_taken[c]));
-
-    assign wb_done[c] = evt_valid[wb_wait_bank_q[c]] &&
-        (evt_data[wb_wait_bank_q[c]].kind == EVT_WB_DONE) &&
-        evt_data[wb_wait_bank_q[c]].cores[c] &&
-        (evt_data[wb_wait_bank_q[c]].addr == wb_wait_addr_q[c]);
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        wb_wait_q[c] <= 1'b0;
-        wb_wait_addr_q[c] <= '0;
-        wb_wait_bank_q[c] <= '0;
-      end else if (|wb_taken[c]) begin
-        wb_wait_q[c] <= 1'b1;
-        wb_wait_addr_q[c] <= srsp_head[c].addr;
-        wb_wait_bank_q[c] <= addr_bank(srsp_head[c].addr);
-      end else if (wb_done[c]) begin
-        wb_wait_q[c] <= 1'b0;
-      end
+      assign wb_offer[c][b] = wb_valid[c] && (addr_bank(srsp_head[c].addr) == bank_t'(b));
     end
   end
 

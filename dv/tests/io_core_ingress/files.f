@@ -11,6 +11,8 @@ rtl/common/bd_fifo.sv
 rtl/common/bd_fifo_chk.sv
 rtl/common/bd_rr_arb.sv
 rtl/common/bd_rr_arb_chk.sv
+rtl/io/bd_core_srsp.sv
 rtl/io/bd_core_ingress.sv
+rtl/io/bd_core_srsp_chk.sv
 rtl/io/bd_core_ingress_chk.sv
 dv/tests/io_core_ingress/tb.sv

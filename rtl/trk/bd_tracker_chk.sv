@@ -16,10 +16,95 @@ module bd_tracker_chk
     input snoop_t snp_data[NUM_CORES],
     input logic [NUM_CORES-1:0] snp_ready,
     input logic [NUM_CORES-1:0] srsp_valid,
+    input srsp_line_t srsp_data[NUM_CORES],
     input logic [NUM_CORES-1:0] srsp_ready,
+    input logic [NUM_BANKS-1:0] evt_valid,
+    input bank_evt_t evt_data[NUM_BANKS],
+    input logic [NUM_SLOTS-1:0] insert[NUM_BANKS],
+    input logic [NUM_TRK-1:0] handoff_bank[NUM_BANKS],
     input logic [NUM_FWD-1:0] fwd_waiting_q,
     input logic [NUM_FWD-1:0] fwd_wake_q
 );
+
+  // A hold counts from the grant, snoop, miss or victim decision until the GrantAck or
+  // the victim's eviction. The release that follows is not counted, because the bank's
+  // victim choice in the unit testbench does not wait for it.
+  function automatic logic holds_addr(input trk_entry_t entry, input line_addr_t addr);
+    holds_addr = (holds_line(entry.state, 1'b0) && entry.addr == addr) ||
+        (holds_victim(entry.vstate, 1'b0) && entry.victim_addr == addr);
+  endfunction
+
+  // readers merged on one fill share its lock, every other hold is exclusive
+  logic [NUM_TRK-1:0] merged_q;
+  trk_idx_t group[NUM_TRK];
+
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < NUM_TRK; e++) begin
+      if (!rst_n || ctl[e].alloc) merged_q[e] <= 1'b0;
+      else if (entries[e].state == TRK_MERGED) merged_q[e] <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int e = 0; e < NUM_TRK; e++) begin
+      group[e] = merged_q[e] ? entries[e].merge_owner : trk_idx_t'(e);
+    end
+  end
+
+  // wait order: a stamp per entry at its first wait, lower bank first within a cycle
+  longint stamp_q[NUM_TRK];
+  longint stamp_count_q;
+
+  always_ff @(posedge clk) begin
+    longint count;
+    count = stamp_count_q;
+    if (!rst_n) begin
+      count = 0;
+      for (int e = 0; e < NUM_TRK; e++) stamp_q[e] <= 0;
+    end else begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        for (int e = 0; e < NUM_TRK; e++) begin
+          if (insert[b][e]) begin
+            stamp_q[e] <= count;
+            count++;
+          end
+        end
+      end
+    end
+    stamp_count_q <= count;
+  end
+
+  // rivals of a new hold, and waiters ahead of a woken one
+  logic [NUM_TRK-1:0] main_new;
+  logic [NUM_TRK-1:0] victim_new;
+  logic [NUM_TRK-1:0] woken;
+  logic [NUM_TRK-1:0] main_alone;
+  logic [NUM_TRK-1:0] victim_alone;
+  logic [NUM_TRK-1:0] first_waiter;
+  int other_waiters[NUM_TRK];
+
+  always_comb begin
+    for (int e = 0; e < NUM_TRK; e++) begin
+      main_alone[e] = 1'b1;
+      victim_alone[e] = 1'b1;
+      first_waiter[e] = 1'b1;
+      other_waiters[e] = 0;
+      for (int f = 0; f < NUM_TRK && (main_new[e] || victim_new[e] || woken[e]); f++) begin
+        if (f != e && main_new[e] && holds_addr(
+                entries[f], entries[e].addr
+            ) && !(entries[e].state == TRK_GRANTED && entries[f].state == TRK_GRANTED &&
+                   group[f] == group[e]))
+          main_alone[e] = 1'b0;
+        if (f != e && victim_new[e] && holds_addr(entries[f], entries[e].victim_addr))
+          victim_alone[e] = 1'b0;
+        if (f != e && woken[e] && entries[f].state == TRK_WAIT_LINE &&
+            entries[f].addr == entries[e].addr) begin
+          other_waiters[e]++;
+          if (stamp_q[f] < stamp_q[e]) first_waiter[e] = 1'b0;
+        end
+      end
+    end
+  end
 
   // pass and snoop handshakes, each compared with a copy taken at the previous edge
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
@@ -56,6 +141,13 @@ module bd_tracker_chk
     assert property (@(posedge clk) disable iff (!rst_n) done_valid[b] |-> addr_bank(
         done_data[b].addr
     ) == bank_t'(b));
+    // the tracker takes an entry's events only from the bank of its line
+    a_evt_home :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        evt_valid[b] && evt_data[b].kind inside {EVT_GRANT, EVT_WAIT, EVT_MERGE, EVT_SNOOP,
+                                                 EVT_MISS, EVT_EVICT_DONE, EVT_FILL_DONE,
+                                                 EVT_RETRY} |->
+        entries[evt_data[b].trk].bank == bank_t'(b));
   end
 
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
@@ -79,6 +171,73 @@ module bd_tracker_chk
 
   // entry invariants
   for (genvar e = 0; e < NUM_TRK; e++) begin : g_entry
+    logic main_q;
+    logic victim_q;
+    logic snoop_start;
+    logic victim_start;
+    core_vec_t expect_q;
+    core_vec_t answered_q;
+    core_vec_t answers;
+
+    always_ff @(posedge clk) begin
+      main_q   <= rst_n && holds_line(entries[e].state, 1'b0);
+      victim_q <= rst_n && holds_victim(entries[e].vstate, 1'b0);
+    end
+
+    assign main_new[e]   = holds_line(entries[e].state, 1'b0) && !main_q;
+    assign victim_new[e] = holds_victim(entries[e].vstate, 1'b0) && !victim_q;
+
+    // a new hold on a line is the only one, or a share of the same fill
+    a_lock_main :
+    assert property (@(posedge clk) disable iff (!rst_n) main_new[e] |-> main_alone[e]);
+    a_lock_victim :
+    assert property (@(posedge clk) disable iff (!rst_n) victim_new[e] |-> victim_alone[e]);
+
+    // the woken waiter is the one that waited first on the line
+    always_comb begin
+      woken[e] = 1'b0;
+      for (int b = 0; b < NUM_BANKS; b++) woken[e] = woken[e] || handoff_bank[b][e];
+    end
+
+    a_wait_order :
+    assert property (@(posedge clk) disable iff (!rst_n) woken[e] |-> first_waiter[e]);
+
+    // the pending vector empties exactly when every snooped core has answered
+    assign snoop_start = ctl[e].evt_hit && ctl[e].evt.kind == EVT_SNOOP &&
+        entries[e].state inside {TRK_QUEUED, TRK_SNP_DONE};
+    assign victim_start = ctl[e].evt_hit && ctl[e].evt.kind == EVT_MISS &&
+        entries[e].state inside {TRK_QUEUED, TRK_SNP_DONE} && ctl[e].evt.victim_valid &&
+        ctl[e].evt.victim_sharers != '0;
+
+    always_comb begin
+      for (int c = 0; c < NUM_CORES; c++) begin
+        answers[c] = srsp_valid[c] && srsp_ready[c] && expect_q[c] && !answered_q[c] &&
+            (srsp_data[c].op inside {SRSP_SNPACK, SRSP_SNPACKDATA}) &&
+            !srsp_data[c].tag[SNP_TAG_FWD_BIT] && srsp_data[c].tag[TRK_W-1:0] == trk_idx_t'(e) &&
+            srsp_data[c].addr == snoop_addr(entries[e].snp_victim, entries[e].victim_addr,
+                                            entries[e].addr);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        expect_q   <= '0;
+        answered_q <= '0;
+      end else if (snoop_start || victim_start) begin
+        expect_q   <= snoop_start ? ctl[e].evt.cores : ctl[e].evt.victim_sharers;
+        answered_q <= '0;
+      end else begin
+        answered_q <= answered_q | answers;
+      end
+    end
+
+    a_pending_answers :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        entries[e].state == TRK_SNOOP || entries[e].vstate == VIC_SNOOP |->
+        entries[e].pending == (expect_q & ~answered_q));
+    a_count_answers :
+    assert property (@(posedge clk) disable iff (!rst_n) ctl[e].snp_count == answers);
+
     a_alloc_idle :
     assert property (@(posedge clk) disable iff (!rst_n)
         ctl[e].alloc |-> entries[e].state == TRK_IDLE);
@@ -120,6 +279,45 @@ module bd_tracker_chk
     assert property (@(posedge clk) disable iff (!rst_n) fwd_wake_q[f] |-> !fwd_waiting_q[f]);
   end
 
+  // how often the properties above met their deepest case
+  longint shared_holds;
+  longint ordered_wakes;
+  longint snoops_emptied;
+
+  always_ff @(posedge clk) begin
+    longint shared;
+    longint ordered;
+    longint emptied;
+    shared  = 0;
+    ordered = 0;
+    emptied = 0;
+    for (int e = 0; e < NUM_TRK; e++) begin
+      if (main_new[e] && merged_q[e]) shared++;
+      if (woken[e] && other_waiters[e] > 0) ordered++;
+      if ($countones(
+              entries[e].snooped
+          ) > 1 && entries[e].pending != '0 && (entries[e].pending & ~ctl[e].snp_count) == '0)
+        emptied++;
+    end
+    if (!rst_n) begin
+      shared_holds   <= 0;
+      ordered_wakes  <= 0;
+      snoops_emptied <= 0;
+    end else begin
+      shared_holds   <= shared_holds + shared;
+      ordered_wakes  <= ordered_wakes + ordered;
+      snoops_emptied <= snoops_emptied + emptied;
+    end
+  end
+
+  final
+    $display(
+        "tracker checker: %0d shared holds, %0d wakes ahead of other waiters, %0d snoops emptied",
+        shared_holds,
+        ordered_wakes,
+        snoops_emptied
+    );
+
 endmodule
 
 bind bd_tracker bd_tracker_chk u_chk (
@@ -137,7 +335,12 @@ bind bd_tracker bd_tracker_chk u_chk (
     .snp_data(snp_data),
     .snp_ready(snp_ready),
     .srsp_valid(srsp_valid),
+    .srsp_data(srsp_data),
     .srsp_ready(srsp_ready),
+    .evt_valid(evt_valid),
+    .evt_data(evt_data),
+    .insert(insert),
+    .handoff_bank(handoff_bank),
     .fwd_waiting_q(fwd_waiting_q),
     .fwd_wake_q(fwd_wake_q)
 );

@@ -5,6 +5,22 @@ interface bd_trk_alloc_if;
   core_req_t [NUM_CORES-1:0] req;
   logic [NUM_TRK-1:0] busy;
   logic [NUM_TRK-1:0] await_ack;
-  modport ingress(output valid, output req, input busy, input await_ack);
-  modport trk(input valid, input req, output busy, output await_ack);
+  logic [NUM_TRK-1:0] rel_main;
+  line_addr_t [NUM_TRK-1:0] rel_addr;
+  modport ingress(
+      output valid,
+      output req,
+      input busy,
+      input await_ack,
+      input rel_main,
+      input rel_addr
+  );
+  modport trk(
+      output busy,
+      output await_ack,
+      output rel_main,
+      output rel_addr,
+      input valid,
+      input req
+  );
 endinterface

@@ -119,7 +119,12 @@ module bd_core_ingress
 
     assign trk = {core_t'(c), port_req_q[c].id};
     assign busy = trk_alloc.busy[trk];
-    assign await_ack = trk_alloc.await_ack[trk];
+
+    // A request for the line that its own entry's release record still holds is
+    // held like one that awaits a GrantAck. The bank would take the record for the
+    // request's own lock and read it as a wait for a write-back buffer entry.
+    assign await_ack = trk_alloc.await_ack[trk] ||
+        (!busy && trk_alloc.rel_main[trk] && (trk_alloc.rel_addr[trk] == port_req_q[c].addr));
     assign port_bank[c] = addr_bank(port_req_q[c].addr);
 
     // the tracker shows an entry busy only from the cycle after its request was taken

@@ -123,7 +123,7 @@ module bd_tracker
       ctl[e].alloc_addr = alloc.req[CORE].addr;
 
       // Every event for an entry comes from the bank of its line, as do the fill of
-      // the entry it merged on and its victim, so one bank's event is selected.
+      // the entry it merged on, its victim and its wake-up, so one bank is selected.
       ctl[e].evt_hit = evt_valid[home] && evt_data[home].trk == trk_idx_t'(e) &&
           evt_data[home].kind inside {EVT_GRANT, EVT_WAIT, EVT_MERGE, EVT_SNOOP, EVT_MISS,
                                       EVT_EVICT_DONE, EVT_FILL_DONE, EVT_RETRY};
@@ -134,8 +134,12 @@ module bd_tracker
           entries[e].state == TRK_MERGED && entries[e].merge_owner == evt_data[home].trk;
       ctl[e].fill_way = evt_data[home].way;
       ctl[e].handoff = handoff_bank[home][e];
-      ctl[e].release_main_done = main_done_bank[home][e];
       ctl[e].release_victim_done = victim_done_bank[home][e];
+
+      // the release record may be on a line of another bank than the entry's request
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (main_done_bank[b][e]) ctl[e].release_main_done = 1'b1;
+      end
 
       ctl[e].grant_ack = grant_ack[e];
       ctl[e].wbb_wake = wake.wbb_retire && wake.wbb_retire_addr == entries[e].addr;
@@ -156,10 +160,11 @@ module bd_tracker
     );
 
     assign alloc.busy[e] = entries[e].state != TRK_IDLE;
+    assign alloc.rel_main[e] = entries[e].release_main;
+    assign alloc.rel_addr[e] = entries[e].rel_addr;
     // a filling RAC entry may already have answered its readers, which can then
     // send their GrantAck and reuse the ID before the fill pass grants the entry
     assign alloc.await_ack[e] = (entries[e].state == TRK_GRANTED) ||
-        (entries[e].state == TRK_RELEASE) ||
         ((entries[e].state == TRK_MISS) && wake.rac_filling[e]) ||
         ((entries[e].state == TRK_MERGED) && wake.rac_filling[entries[e].merge_owner]);
   end

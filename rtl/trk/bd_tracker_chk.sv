@@ -27,10 +27,10 @@ module bd_tracker_chk
 );
 
   // A hold counts from the grant, snoop, miss or victim decision until the GrantAck or
-  // the victim's eviction. The release that follows is not counted, because the bank's
-  // victim choice in the unit testbench does not wait for it.
+  // the victim's eviction. The release record that follows is not counted, because the
+  // bank's victim choice in the unit testbench does not wait for it.
   function automatic logic holds_addr(input trk_entry_t entry, input line_addr_t addr);
-    holds_addr = (holds_line(entry.state, 1'b0) && entry.addr == addr) ||
+    holds_addr = (holds_line(entry.state) && entry.addr == addr) ||
         (holds_victim(entry.vstate, 1'b0) && entry.victim_addr == addr);
   endfunction
 
@@ -180,11 +180,11 @@ module bd_tracker_chk
     core_vec_t answers;
 
     always_ff @(posedge clk) begin
-      main_q   <= rst_n && holds_line(entries[e].state, 1'b0);
+      main_q   <= rst_n && holds_line(entries[e].state);
       victim_q <= rst_n && holds_victim(entries[e].vstate, 1'b0);
     end
 
-    assign main_new[e]   = holds_line(entries[e].state, 1'b0) && !main_q;
+    assign main_new[e]   = holds_line(entries[e].state) && !main_q;
     assign victim_new[e] = holds_victim(entries[e].vstate, 1'b0) && !victim_q;
 
     // a new hold on a line is the only one, or a share of the same fill
@@ -268,9 +268,15 @@ module bd_tracker_chk
     a_evict_done_waiting :
     assert property (@(posedge clk) disable iff (!rst_n)
         ctl[e].evt_hit && ctl[e].evt.kind == EVT_EVICT_DONE |-> entries[e].vstate == VIC_WAIT);
-    a_release_ends :
+    // an entry keeps one release record, so a new one starts only once the last is handed on
+    a_record_free :
     assert property (@(posedge clk) disable iff (!rst_n)
-        entries[e].state == TRK_RELEASE |-> entries[e].release_main || entries[e].release_victim);
+        (ctl[e].grant_ack && entries[e].state == TRK_GRANTED) ||
+        (ctl[e].evt_hit && ctl[e].evt.kind == EVT_WAIT && entries[e].state == TRK_SNP_DONE) |->
+        !entries[e].release_main);
+    a_idle_alone :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        entries[e].state == TRK_IDLE |-> entries[e].vstate == VIC_NONE && !entries[e].reserved);
   end
 
   // a forward is woken only from the wait list or straight from its wait result

@@ -37,9 +37,15 @@ module bd_trk_entry
     if (q.vstate == VIC_RETRY && q.timer == '0) d.vstate = VIC_EVICT;
     if (q.vstate == VIC_SNOOP && q.pending == '0) d.vstate = VIC_EVICT;
 
-    // new request
+    // new request; the release record and the victim lock of the last one stay
     if (ctl.alloc) begin
       d = '0;
+      d.release_main = q.release_main;
+      d.rel_addr = q.rel_addr;
+      d.rel_way = q.rel_way;
+      d.release_victim = q.release_victim;
+      d.victim_addr = q.victim_addr;
+      d.victim_way = q.victim_way;
       d.state = TRK_QUEUED;
       d.op = ctl.alloc_op;
       d.addr = ctl.alloc_addr;
@@ -60,7 +66,11 @@ module bd_trk_entry
           if (from_decode) begin
             d.aged = 1'b1;
             // a completion pass is never told to wait, but if it is, its lock must go
-            if (q.state == TRK_SNP_DONE) d.release_main = 1'b1;
+            if (q.state == TRK_SNP_DONE) begin
+              d.release_main = 1'b1;
+              d.rel_addr = q.addr;
+              d.rel_way = q.way;
+            end
             if (is_wbb_wait(evt.trk, evt.owner, evt.owner_is_fwd)) begin
               d.state = ctl.wbb_take ? TRK_REPLAY : TRK_WAIT_WBB;
             end else begin
@@ -153,10 +163,14 @@ module bd_trk_entry
       d.way   = ctl.fill_way;
     end
 
-    // grant acknowledged
+    // grant acknowledged: the entry is free at once and its release record keeps the lock
     if (ctl.grant_ack && q.state == TRK_GRANTED) begin
-      d.state = TRK_RELEASE;
+      d.state = TRK_IDLE;
       d.release_main = 1'b1;
+      d.rel_addr = q.addr;
+      d.rel_way = q.way;
+      d.aged = 1'b0;
+      d.reserved = 1'b0;
     end
 
     // woken from the line's wait list
@@ -179,13 +193,6 @@ module bd_trk_entry
     if (ctl.done_sent) begin
       if (q.vstate == VIC_OFFER) d.vstate = VIC_WAIT;
       else if (q.state == TRK_SNP_OFFER) d.state = TRK_SNP_DONE;
-    end
-
-    // request finished
-    if (d.state == TRK_RELEASE && !d.release_main && !d.release_victim) begin
-      d.state = TRK_IDLE;
-      d.aged = 1'b0;
-      d.reserved = 1'b0;
     end
   end
 

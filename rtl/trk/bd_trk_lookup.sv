@@ -22,9 +22,10 @@ module bd_trk_lookup
   always_comb begin
     for (int e = 0; e < NUM_TRK; e++) begin
       main_match[e] = entries[e].addr == lookup.addr;
-      main_held[e] = holds_line(entries[e].state, entries[e].release_main) && main_match[e];
-      held_locked[e] = main_held[e] || (holds_victim(entries[e].vstate, entries[e].release_victim)
-                                        && entries[e].victim_addr == lookup.addr);
+      main_held[e] = holds_line(entries[e].state) && main_match[e];
+      held_locked[e] = main_held[e] ||
+          (entries[e].release_main && entries[e].rel_addr == lookup.addr) || (holds_victim(
+          entries[e].vstate, entries[e].release_victim) && entries[e].victim_addr == lookup.addr);
       held_reserved[e] = entries[e].reserved && main_match[e];
       remote[e] = main_held[e] && (entries[e].state == TRK_MISS) && !rac_filling[e];
       mergeable[e] = (entries[e].op == REQ_RDS) && (entries[e].msg_type == MSG_GETS);
@@ -35,12 +36,10 @@ module bd_trk_lookup
   always_comb begin
     locked_ways = '0;
     for (int e = 0; e < NUM_TRK; e++) begin
-      if (holds_line(
-              entries[e].state, entries[e].release_main
-          ) && same_set(
-              entries[e].addr, lookup.addr
-          ))
+      if (holds_line(entries[e].state) && same_set(entries[e].addr, lookup.addr))
         locked_ways[entries[e].way] = 1'b1;
+      if (entries[e].release_main && same_set(entries[e].rel_addr, lookup.addr))
+        locked_ways[entries[e].rel_way] = 1'b1;
       if (holds_victim(
               entries[e].vstate, entries[e].release_victim
           ) && same_set(
@@ -52,8 +51,9 @@ module bd_trk_lookup
 
   assign lookup.trk_locked_ways = locked_ways;
 
-  // A line held by more than one entry is held only by granted readers of one fill,
-  // none of them missing, so the owner's answers are an AND-OR over the matches.
+  // A line held by more than one entry is held only by the readers of one fill and
+  // their release records, none of them missing, so the owner's answers are an
+  // AND-OR over the matches.
   // A real lock outranks a reservation for a woken waiter.
   assign lookup.trk_hit = lookup.valid && ((held_locked != '0) || (held_reserved != '0));
   assign lookup.trk_owner = (held_locked != '0) ? first_index(

@@ -20,8 +20,7 @@ package bd_trk_pkg;
     TRK_SNP_DONE = 4'd8,
     TRK_MISS = 4'd9,
     TRK_MERGED = 4'd10,
-    TRK_GRANTED = 4'd11,
-    TRK_RELEASE = 4'd12
+    TRK_GRANTED = 4'd11
   } trk_state_e;
 
   typedef enum logic [2:0] {
@@ -43,6 +42,8 @@ package bd_trk_pkg;
     msg_type_e msg_type;
     logic reserved;
     logic release_main;
+    line_addr_t rel_addr;
+    way_t rel_way;
     logic release_victim;
     line_addr_t victim_addr;
     way_t victim_way;
@@ -93,10 +94,10 @@ package bd_trk_pkg;
         (result == FWDR_WBB) || (result == FWDR_ILLEGAL);
   endfunction
 
-  // the entry holds its request's line: snooping, missing, granted or releasing it
-  function automatic logic holds_line(input trk_state_e state, input logic release_main);
-    holds_line = release_main || (state == TRK_SNOOP) || (state == TRK_SNP_OFFER) ||
-        (state == TRK_SNP_DONE) || (state == TRK_MISS) || (state == TRK_GRANTED);
+  // the entry holds its request's line: snooping, missing or granted
+  function automatic logic holds_line(input trk_state_e state);
+    holds_line = (state == TRK_SNOOP) || (state == TRK_SNP_OFFER) || (state == TRK_SNP_DONE) ||
+        (state == TRK_MISS) || (state == TRK_GRANTED);
   endfunction
 
   function automatic line_addr_t snoop_addr(input logic snp_victim, input line_addr_t victim_addr,

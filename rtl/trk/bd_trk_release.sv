@@ -63,7 +63,7 @@ module bd_trk_release
 
   always_comb begin
     for (int e = 0; e < NUM_TRK; e++) begin
-      tokens[e] = entries[e].release_main && (entries[e].bank == THIS_BANK) &&
+      tokens[e] = entries[e].release_main && (addr_bank(entries[e].rel_addr) == THIS_BANK) &&
           !(b_valid_q && b_main_q && b_index_q == trk_idx_t'(e));
       tokens[NUM_TRK+e] = entries[e].release_victim && (entries[e].bank == THIS_BANK) &&
           !(b_valid_q && b_victim_q && b_index_q == trk_idx_t'(e));
@@ -86,7 +86,7 @@ module bd_trk_release
   always_comb begin
     token_addr = '0;
     for (int e = 0; e < NUM_TRK; e++) begin
-      if (token_gnt[e]) token_addr = token_addr | entries[e].addr;
+      if (token_gnt[e]) token_addr = token_addr | entries[e].rel_addr;
       if (token_gnt[NUM_TRK+e]) token_addr = token_addr | entries[e].victim_addr;
     end
   end
@@ -111,6 +111,9 @@ module bd_trk_release
 
   // stage B: what still holds the line, and who waits for it
   logic [NUM_TRK-1:0] eq_main;
+  logic [NUM_TRK-1:0] main_held;
+  logic [NUM_TRK-1:0] record_held;
+  logic [NUM_TRK-1:0] victim_held;
   logic [NUM_TRK-1:0] still_held;
   logic [NUM_TRK-1:0] held_local;
   logic [NUM_TRK-1:0] reserved;
@@ -132,15 +135,15 @@ module bd_trk_release
   always_comb begin
     for (int e = 0; e < NUM_TRK; e++) begin
       eq_main[e] = entries[e].addr == b_addr_q;
-      still_held[e] = (holds_line(entries[e].state, entries[e].release_main) && eq_main[e] &&
-                       !(b_main_q && b_index_q == trk_idx_t'(e))) ||
-          (holds_victim(entries[e].vstate, entries[e].release_victim) &&
-           entries[e].victim_addr == b_addr_q && !(b_victim_q && b_index_q == trk_idx_t'(e)));
+      main_held[e] = holds_line(entries[e].state) && eq_main[e];
+      record_held[e] = entries[e].release_main && entries[e].rel_addr == b_addr_q &&
+          !(b_main_q && b_index_q == trk_idx_t'(e));
+      victim_held[e] = holds_victim(entries[e].vstate, entries[e].release_victim) &&
+          entries[e].victim_addr == b_addr_q && !(b_victim_q && b_index_q == trk_idx_t'(e));
+      still_held[e] = main_held[e] || record_held[e] || victim_held[e];
       // a miss whose answer has not come holds the line in a remote phase
-      held_local[e] = still_held[e] && !((entries[e].state == TRK_MISS) && !rac_filling[e] &&
-                                         eq_main[e] && !entries[e].release_main &&
-                                         !(holds_victim(
-          entries[e].vstate, entries[e].release_victim) && entries[e].victim_addr == b_addr_q));
+      held_local[e] = record_held[e] || victim_held[e] ||
+          (main_held[e] && !((entries[e].state == TRK_MISS) && !rac_filling[e]));
       reserved[e] = entries[e].reserved && eq_main[e];
       waiting[e] = (entries[e].state == TRK_WAIT_LINE) && eq_main[e];
     end

@@ -27,6 +27,7 @@ module bd_trk_srsp
   logic [NUM_CORES-1:0] is_data;
   logic [NUM_CORES-1:0] is_gack;
   logic [NUM_CORES-1:0] gack_wait;
+  logic [NUM_CORES-1:0] gack_line;
   logic [NUM_CORES-1:0] gack_ok;
   logic [NUM_CORES-1:0] gack_bad;
   logic [NUM_CORES-1:0] fire;
@@ -56,14 +57,18 @@ module bd_trk_srsp
       is_gack[c] = srsp[c].op == SRSP_GRANTACK;
 
       gack_entry[c] = {core_t'(c), srsp[c].id};
-      gack_ok[c] = (entries[gack_entry[c]].state == TRK_GRANTED) &&
-          (entries[gack_entry[c]].addr == srsp[c].addr);
+      gack_line[c] = entries[gack_entry[c]].addr == srsp[c].addr;
+      gack_ok[c] = (entries[gack_entry[c]].state == TRK_GRANTED) && gack_line[c] &&
+          !entries[gack_entry[c]].release_main && !entries[gack_entry[c]].release_victim;
 
-      // the RAC answers from its buffer while the fill pass is still in the bank, so a
-      // GrantAck can arrive before the entry is granted: it is held until then
-      gack_wait[c] = srsp_valid[c] && is_gack[c] && ((entries[gack_entry[c]].state == TRK_MISS) ||
-          (entries[gack_entry[c]].state == TRK_MERGED)) &&
-          (entries[gack_entry[c]].addr == srsp[c].addr);
+      // The entry frees when its GrantAck is taken, so the GrantAck waits while the
+      // entry's last release record or its victim lock is still being handed on. The
+      // RAC answers from its buffer while the fill pass is still in the bank, so a
+      // GrantAck can also come before the entry is granted, and waits for that.
+      gack_wait[c] = srsp_valid[c] && is_gack[c] && gack_line[c] &&
+          ((entries[gack_entry[c]].state == TRK_MISS) ||
+           (entries[gack_entry[c]].state == TRK_MERGED) ||
+           ((entries[gack_entry[c]].state == TRK_GRANTED) && !gack_ok[c]));
       gack_bad[c] = srsp_valid[c] && is_gack[c] && !gack_ok[c] && !gack_wait[c];
     end
   end

@@ -134,8 +134,12 @@ module tb;
 
   logic [NUM_TRK-1:0] model_busy;
   logic [NUM_TRK-1:0] model_await;
+  logic [NUM_TRK-1:0] model_rel;
+  line_addr_t [NUM_TRK-1:0] model_rel_addr;
   assign trk_alloc.busy = model_busy;
   assign trk_alloc.await_ack = model_await;
+  assign trk_alloc.rel_main = model_rel;
+  assign trk_alloc.rel_addr = model_rel_addr;
 
   // reference state
   int now;
@@ -272,6 +276,8 @@ module tb;
           $fatal(1, "core %0d claim %p, expected %p", c, trk_alloc.req[c], exp);
         t = {exp.core, exp.id};
         if (model_busy[t]) $fatal(1, "core %0d claimed busy entry %0d", c, t);
+        if (model_rel[t] && model_rel_addr[t] == exp.addr)
+          $fatal(1, "core %0d claimed entry %0d for the line its release record holds", c, t);
         claimed_list.push_back(t);
       end
     end
@@ -528,13 +534,18 @@ module tb;
     end
   endtask
 
-  task automatic cycle();
-    @(negedge clk);
+  // the rest of a cycle whose negative edge the caller has already checked
+  task automatic finish_cycle();
     sample ();
     @(posedge clk);
     #1;
     now++;
     drive();
+  endtask
+
+  task automatic cycle();
+    @(negedge clk);
+    finish_cycle();
   endtask
 
   task automatic clear_model();
@@ -543,6 +554,8 @@ module tb;
     core_srsp_valid = '0;
     model_busy = '0;
     model_await = '0;
+    model_rel = '0;
+    model_rel_addr = '0;
     model_pinned = '0;
     claimed_list.delete();
     acked_list.delete();
@@ -647,6 +660,53 @@ module tb;
     held_reqs++;
   endtask
 
+  // an idle entry whose release record still holds a line: a request for that line
+  // waits at the port until the record clears, a request for another line goes at once
+  task automatic release_record_check();
+    trk_idx_t   t;
+    line_addr_t held;
+    t = {3'd4, 3'd3};
+    held = addr_in_bank(1);
+    model_rel[t] = 1'b1;
+    model_rel_addr[t] = held;
+    core_req_valid[4] = 1'b1;
+    core_req_op[4] = 2'(REQ_RDS);
+    core_req_id[4] = 3'd3;
+    core_req_addr[4] = {held, 6'd0};
+    core_id_out[4][3] = 1'b1;
+    repeat (10) begin
+      @(negedge clk);
+      if (trk_alloc.valid[4]) $fatal(1, "request taken for the line its release record holds");
+      finish_cycle();
+      core_req_valid[4] = 1'b0;
+    end
+    model_rel[t] = 1'b0;
+    @(negedge clk);
+    if (!trk_alloc.valid[4]) $fatal(1, "held request not taken once the release record cleared");
+    finish_cycle();
+    repeat (4) cycle();
+    held_reqs++;
+
+    // the record of another line does not hold the request
+    t = {3'd4, 3'd4};
+    model_rel[t] = 1'b1;
+    model_rel_addr[t] = held ^ line_addr_t'(1 << 20);
+    core_req_valid[4] = 1'b1;
+    core_req_op[4] = 2'(REQ_RDS);
+    core_req_id[4] = 3'd4;
+    core_req_addr[4] = {held, 6'd0};
+    core_id_out[4][4] = 1'b1;
+    @(negedge clk);
+    if (!core_req_ready[4]) $fatal(1, "idle port not ready");
+    finish_cycle();
+    core_req_valid[4] = 1'b0;
+    @(negedge clk);
+    if (!trk_alloc.valid[4]) $fatal(1, "request not taken in the cycle after the port");
+    finish_cycle();
+    repeat (4) cycle();
+    model_rel[t] = 1'b0;
+  endtask
+
   // the same ID sent twice back to back: the second is refused as busy
   task automatic duplicate_check();
     trk_idx_t t;
@@ -708,6 +768,7 @@ module tb;
     bypass_check();
     id_checks();
     duplicate_check();
+    release_record_check();
 
     traffic_on = 1'b1;
     req_traffic_on = 1'b1;

@@ -266,6 +266,14 @@ module tb;
   int ack_delay_max;
   int snoop_delay_max;
   bit hold_ack[NUM_CORES];
+  longint freed_due[NUM_TRK];
+  bit follow_up[NUM_TRK];
+  core_req_op_e follow_op[NUM_TRK];
+  line_addr_t follow_addr[NUM_TRK];
+  longint follow_cycle[NUM_TRK];
+  line_addr_t acked_addr[NUM_TRK];
+  int follows_taken;
+  int follows_held;
   bit hold_snoop[NUM_CORES];
   int grant_order[$];
   int wake_order[$];
@@ -839,8 +847,17 @@ module tb;
     if (m.op == SRSP_GRANTACK) begin
       int t = int'({m.core, m.id});
       if (req[t].active && req[t].granted && !req[t].acked && m.addr == req[t].addr) begin
-        req[t].acked = 1'b1;
-        lock[t].main = 1'b0;
+        req[t].acked  = 1'b1;
+        lock[t].main  = 1'b0;
+        freed_due[t]  = cycle + 1;
+        acked_addr[t] = m.addr;
+        // the core offers its next request on the ID together with the GrantAck
+        if (follow_up[t]) begin
+          follow_up[t]  = 1'b0;
+          req[t].active = 1'b0;
+          issue(int'(m.core), int'(m.id), follow_op[t], follow_addr[t]);
+          follow_cycle[t] = cycle;
+        end
       end
     end else if (!m.tag[SNP_TAG_FWD_BIT]) begin
       int t = int'(m.tag[TRK_W-1:0]);
@@ -874,11 +891,18 @@ module tb;
     alloc_queue[c].push_back(t);
   endtask
 
-  // ingress: one request a cycle per core claims its entry, then goes to its bank
+  // the entry's release record holds the request's line in the cycle the claim is seen
+  function automatic bit record_holds(input int t);
+    return (alloc.rel_main[t] && alloc.rel_addr[t] == req[t].addr) ||
+        (freed_due[t] == cycle + 1 && acked_addr[t] == req[t].addr);
+  endfunction
+
+  // ingress: one request a cycle per core claims its entry, then goes to its bank; a
+  // request for the line that its entry's release record holds waits
   task automatic drive_alloc();
     for (int c = 0; c < NUM_CORES; c++) begin
       alloc_valid_d[c] = 1'b0;
-      if (alloc_queue[c].size() > 0) begin
+      if (alloc_queue[c].size() > 0 && !record_holds(alloc_queue[c][0])) begin
         int t = alloc_queue[c].pop_front();
         pass_t pass = '0;
         alloc_valid_d[c] = 1'b1;
@@ -1208,6 +1232,18 @@ module tb;
               GRANT_BOUND
               ));
       if (req[t].active && req[t].acked && !alloc.busy[t]) req[t].active = 1'b0;
+      // taken in the cycle after the GrantAck, so decoded from the one after that
+      if (follow_cycle[t] >= 0 && cycle == follow_cycle[t] + 2) begin
+        if (dut.entries[t].state != bd_trk_pkg::TRK_IDLE) follows_taken++;
+        else if (alloc.rel_main[t] && alloc.rel_addr[t] == req[t].addr) follows_held++;
+        else fail($sformatf("request on entry %0d not taken in the cycle after its GrantAck", t));
+        follow_cycle[t] = -1;
+      end
+      if (freed_due[t] == cycle) begin
+        check(!alloc.busy[t] && !alloc.await_ack[t], $sformatf(
+              "entry %0d not free in the cycle after its GrantAck", t));
+        freed_due[t] = -1;
+      end
     end
   endtask
 
@@ -1333,6 +1369,58 @@ module tb;
   endfunction
 
   // directed cases
+  task automatic case_ack_frees_entry();
+    line_addr_t a = pool[6];
+    line_addr_t b = pool[7];
+    line_addr_t c = pool[8];
+    int t = entry(5, 6);
+    int w = entry(6, 6);
+    $display("tb: a GrantAck frees its entry for the next request in the next cycle");
+    clear_model();
+    set_line(a, CL_E, 8'b0000_0000, 1'b0, 0);
+    set_line(b, CL_E, 8'b0000_0000, 1'b0, 0);
+    set_line(c, CL_E, 8'b0000_0000, 1'b0, 0);
+    hold_ack[5] = 1'b1;
+    @(posedge clk);
+    issue(5, 6, REQ_RDS, a);
+    wait_granted(t, 500);
+    wait_cycles(5);
+
+    // another core waits on the line that the release record will hold
+    issue(6, 6, REQ_RDX, a);
+    wait_cycles(10);
+    follow_up[t]   = 1'b1;
+    follow_op[t]   = REQ_RDX;
+    follow_addr[t] = b;
+    release_ack(5);
+    while (follows_taken == 0) @(posedge clk);
+    wait_granted(t, 500);
+    check(req[t].addr == b, "follow-up request lost its line");
+    hold_ack[5] = 1'b0;
+    release_ack(5);
+
+    // the waiter gets the line once the release record hands it on
+    wait_granted(w, 500);
+    check(grant_order[grant_order.size()-1] == w || grant_order[grant_order.size()-2] == w,
+          "the waiter was not served after the release record");
+
+    // the same ID again on the line of its own record: held until the record clears
+    hold_ack[5] = 1'b1;
+    issue(5, 7, REQ_RDS, c);
+    wait_granted(entry(5, 7), 500);
+    follow_up[entry(5, 7)]   = 1'b1;
+    follow_op[entry(5, 7)]   = REQ_RDS;
+    follow_addr[entry(5, 7)] = c;
+    release_ack(5);
+    hold_ack[5] = 1'b0;
+    wait_idle(3000);
+    check(follows_taken == 1 && follows_held == 1, $sformatf(
+          "follow-up requests: %0d taken at once, %0d held, expected one each",
+          follows_taken,
+          follows_held
+          ));
+  endtask
+
   task automatic case_two_writers();
     line_addr_t a = pool[0];
     $display("tb: two cores RdX one line");
@@ -1656,6 +1744,13 @@ module tb;
       hold_snoop[c] = 1'b0;
     end
     for (int f = 0; f < NUM_FWD; f++) fwd[f].phase = FWD_IDLE;
+    for (int t = 0; t < NUM_TRK; t++) begin
+      freed_due[t] = -1;
+      follow_up[t] = 1'b0;
+      follow_cycle[t] = -1;
+    end
+    follows_taken = 0;
+    follows_held = 0;
     ack_delay_max = 6;
     snoop_delay_max = 6;
     pool_size = POOL;
@@ -1674,6 +1769,7 @@ module tb;
     case_eight_cores();
     case_forward_order();
     case_forward_missing_owner();
+    case_ack_frees_entry();
     case_random(30000);
 
     check(err_expect.size() == 0, $sformatf(

@@ -84,9 +84,49 @@ Properties
      - pass
      - 20 s
 
+   * - ``bd_trk_age`` with ``bd_trk_oldest``, 4 slots, 2 banks
+     - The age matrix orders every pair of inserted slots as they were
+       inserted, the lower bank first within a cycle. Exactly one waiter is
+       woken when any waits, and never one inserted after another waiter.
+     - abc pdr
+     - unbounded
+     - pass
+     - 1 s
+   * - ``bd_trk_entry``, full size (8 cores)
+     - The pending-snoop vector equals the cores snooped in the round less
+       those whose answer was counted, so it empties exactly when the last
+       of them has answered. A victim snoop round ends in the cycle after
+       that.
+     - abc pdr
+     - unbounded
+     - pass
+     - 3 s
+   * - ``bd_core_srsp``, one core, queue depth 2
+     - The followed message leaves after exactly the messages ahead of it,
+       with its own core, opcode, tag, ID, address and poison. Nothing leaves
+       that did not arrive, and nothing passes a write-back that the bank has
+       not finished.
+     - abc pdr
+     - unbounded
+     - pass
+     - 15 s
+   * - ``bd_trk_srsp``, full size (64 entries, 8 cores)
+     - A snoop response that is taken clears exactly its own core's bit in
+       the entry it names, when the interface rules let it count, and
+       nothing else does. Its data goes to that entry's buffer. A GrantAck
+       that is taken frees exactly its own entry, and only once that entry
+       is granted with no release record or victim lock left. A GrantAck
+       for an entry still being filled, or still handing on its last locks,
+       waits. A response that does not count is reported in the next cycle.
+     - smtbmc yices
+     - unbounded, k-induction with k = 2
+     - pass
+     - 144 s
+
 Times are the wall-clock times that ``make formal`` printed on the project
-machine. The cover tasks take 1 s each, except 7 s for ``bd_fwd_window``. The
-whole target takes about 1.5 minutes.
+machine. The cover tasks take 1 s to 6 s each, except 10 s for
+``bd_fwd_window`` and 24 s for ``bd_trk_srsp``. The whole target takes about
+6 minutes.
 
 Environment assumptions
 -----------------------
@@ -95,6 +135,26 @@ Environment assumptions
 number is accepted only when the check returns ``SYN_NONE``, and an answer
 names a number inside the window that was accepted and not yet answered.
 The watched number is a free input held constant after reset.
+
+``bd_trk_age`` is proved under the rule of the tracker's event decode: a bank
+inserts at most one slot a cycle, two banks never insert the same slot, and
+only inserted slots wait. The followed pair is a free input held constant
+after reset.
+
+``bd_trk_entry`` is proved under the contracts of the parts around it: a
+snoop leaves only for a core that has one to send, a response counts only
+for a core whose snoop has left and that has not answered, the completion
+pass is picked only with the vector empty, a request arrives only at an
+idle entry, and ``EVT_FILL_DONE`` comes only to a missing entry whose victim
+is out. The ``bd_trk_srsp`` proof shows the second contract, and the
+tracker checker the others in simulation.
+
+``bd_core_srsp`` is proved with free port traffic, ready inputs and events.
+The write-back arbiter takes only an offered write-back and the error log
+only a pending record. The line data is left out of the followed message,
+because the queue's own proof covers it. Together with the ``bd_trk_srsp``
+proof this gives the SRSP path of one core: messages leave ingress once and
+in order, and each snoop response clears one pending bit or is reported.
 
 ``bd_err_log`` counts reports by ``syndrome_class`` of ``bd_pkg``, and the
 wrapper computes the expected class counts, the logged record (lowest
@@ -125,6 +185,15 @@ and disable themselves while ``rst_n`` is not 1.
    * - ``formal_sva_regs``
      - ``bd_err_log_sva``
      - the ``regs`` unit testbench, which needs ``dv/tests/regs/regs_dpi.c``
+   * - ``tracker`` and every top-level test
+     - ``bd_tracker_chk``: a new lock on a line is its only one or a share
+       of the same fill, a woken waiter is the first on the line, and the
+       pending vector holds exactly the snooped cores that have not answered
+     - the ``tracker`` unit testbench and ``dv/tb``
+   * - ``io_core_ingress`` and every top-level test
+     - ``bd_core_srsp_chk``: each core's SRSP messages leave once, in arrival
+       order, against a reference queue
+     - the ``io_core_ingress`` unit testbench and ``dv/tb``
 
 Not covered
 -----------
@@ -133,6 +202,8 @@ The core egress reservation (one writer per slot, lines of a core leaving in
 the order written, the two beats of a data line back to back) was written as
 a wrapper with a reference model of the slots. Its proof was not decided in
 the time available at full size, with either k-induction or ``abc pdr``, so
-it is not part of ``make formal``. The tracker's pending-snoop vector and
-line lock depend on all 64 entries and the bank protocol, and were not
-isolated.
+it is not part of ``make formal``. The rule that a line has one lock holder (or only the granted readers of
+one fill) depends on the bank's P1 hold and on the release engines of all 64
+entries. No wrapper that keeps that protocol at a small size was built, so
+the rule is checked in simulation only (``bd_tracker_chk``), at every new
+lock.

@@ -1,0 +1,143 @@
+module bd_srsp_trk_formal
+  import bd_pkg::*;
+  import bd_trk_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input trk_entry_t entries[NUM_TRK],
+    input logic [NUM_CORES-1:0] srsp_valid,
+    input srsp_line_t srsp[NUM_CORES],
+    input logic [NUM_CORES-1:0] slot_valid,
+    input trk_idx_t slot_entry[NUM_CORES]
+);
+
+  logic [NUM_CORES-1:0] srsp_ready;
+  core_vec_t snp_count[NUM_TRK];
+  logic [NUM_TRK-1:0] grant_ack;
+  logic ram_wen;
+  trk_idx_t ram_waddr;
+  line_t ram_wdata;
+  logic ram_poison;
+  logic err_valid;
+  err_rec_t err_rec;
+
+  bd_trk_srsp u_srsp (
+      .clk(clk),
+      .rst_n(rst_n),
+      .entries(entries),
+      .srsp_valid(srsp_valid),
+      .srsp(srsp),
+      .srsp_ready(srsp_ready),
+      .slot_valid(slot_valid),
+      .slot_entry(slot_entry),
+      .snp_count(snp_count),
+      .grant_ack(grant_ack),
+      .ram_wen(ram_wen),
+      .ram_waddr(ram_waddr),
+      .ram_wdata(ram_wdata),
+      .ram_poison(ram_poison),
+      .err_valid(err_valid),
+      .err_rec(err_rec)
+  );
+
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk) started_q <= 1'b1;
+
+  always_comb if (!started_q) assume (!rst_n);
+
+  // reference check of each core's response, written from the interface rules
+  logic [NUM_CORES-1:0] fire;
+  logic [NUM_CORES-1:0] snoop;
+  logic [NUM_CORES-1:0] data;
+  logic [NUM_CORES-1:0] counts;
+  logic [NUM_CORES-1:0] acks;
+  logic [NUM_CORES-1:0] held;
+  trk_idx_t tag_entry[NUM_CORES];
+  trk_idx_t own[NUM_CORES];
+  logic [NUM_TRK-1:0] count_column[NUM_CORES];
+
+  always_comb begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      for (int e = 0; e < NUM_TRK; e++) count_column[c][e] = snp_count[e][c];
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      trk_entry_t target;
+      trk_entry_t mine;
+      fire[c] = srsp_valid[c] && srsp_ready[c];
+      snoop[c] = srsp[c].op inside {SRSP_SNPACK, SRSP_SNPACKDATA};
+      data[c] = srsp[c].op == SRSP_SNPACKDATA;
+      tag_entry[c] = srsp[c].tag[TRK_W-1:0];
+      target = entries[tag_entry[c]];
+      counts[c] = snoop[c] && !srsp[c].tag[SNP_TAG_FWD_BIT] && target.pending[c] &&
+          !target.unsent[c] && !(slot_valid[c] && slot_entry[c] == tag_entry[c]) &&
+          srsp[c].addr == (target.snp_victim ? target.victim_addr : target.addr);
+      own[c] = {core_t'(c), srsp[c].id};
+      mine = entries[own[c]];
+      acks[c] = srsp[c].op == SRSP_GRANTACK && mine.state == TRK_GRANTED &&
+          mine.addr == srsp[c].addr && !mine.release_main && !mine.release_victim;
+      held[c] = srsp[c].op == SRSP_GRANTACK && mine.addr == srsp[c].addr &&
+          (mine.state inside {TRK_MISS, TRK_MERGED} ||
+           (mine.state == TRK_GRANTED && (mine.release_main || mine.release_victim)));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (started_q && rst_n) begin
+      for (int c = 0; c < NUM_CORES; c++) begin
+        // a response clears exactly its own core's bit in its own entry, once
+        assert (count_column[c] == ((fire[c] && counts[c]) ? (NUM_TRK'(1) << tag_entry[c]) : '0));
+
+        // a GrantAck waits while its entry is being filled or its last locks handed on
+        if (srsp_valid[c] && held[c]) assert (!srsp_ready[c]);
+        if (!srsp_valid[c]) assert (srsp_ready[c]);
+      end
+
+      for (int e = 0; e < NUM_TRK; e++) begin
+        logic acked;
+        acked = 1'b0;
+        for (int c = 0; c < NUM_CORES; c++) begin
+          if (fire[c] && acks[c] && own[c] == trk_idx_t'(e)) acked = 1'b1;
+        end
+        assert (grant_ack[e] == acked);
+      end
+
+      // snoop data goes to the buffer of the entry it answers, and nothing else does
+      if (ram_wen) assert (|(fire & counts & data));
+      for (int c = 0; c < NUM_CORES; c++) begin
+        if (fire[c] && counts[c] && srsp[c].op == SRSP_SNPACKDATA) begin
+          assert (ram_wen && ram_waddr == tag_entry[c] && ram_wdata == srsp[c].data);
+        end
+      end
+    end
+  end
+
+  // a response that does not count is reported in the next cycle
+  logic [NUM_CORES-1:0] dropped_q;
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      dropped_q[c] <= rst_n && fire[c] && ((snoop[c] && !counts[c]) ||
+                                           (srsp[c].op == SRSP_GRANTACK && !acks[c]));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (started_q && rst_n) begin
+      for (int c = 0; c < NUM_CORES; c++) begin
+        if (dropped_q[c]) assert (u_srsp.err_pending_q[c]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (started_q && rst_n) begin
+      cover (fire[2] && counts[2] && srsp[2].op == SRSP_SNPACKDATA && grant_ack[3'd5 * 8 + 1]);
+      cover ($past(dropped_q[1]) && fire[1] && counts[1] && snoop[1]);
+    end
+  end
+
+endmodule

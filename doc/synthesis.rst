@@ -153,11 +153,11 @@ class ends near zero slack.
      - 40
      - +6
    * - ``bd_tracker``
-     - 223,147 (268,797 before)
-     - 17,697 (17,739 before)
-     - 30,075
+     - 264,363 (268,797 before)
+     - 20,513 (17,739 before)
+     - 35,300
      - 8
-     - +44 (-282 before)
+     - +39 (-282 before)
    * - ``bd_wbb``
      - 19,474
      - 3,518
@@ -281,17 +281,19 @@ by unit. The lookup computes each entry's answers (``trk_remote``,
 ``trk_mergeable``) beside the address compare and selects them with an AND-OR
 over the match vector, and the owner's index comes from a tree of pairs
 (``first_index``). Its worst path now runs from ``lookup[0].addr`` to
-``trk_owner`` with +44 ps and depth 14 (``make synth-unit UNIT=bd_tracker``).
+``trk_owner`` with +39 ps and depth 19 (``make synth-unit UNIT=bd_tracker``).
 
-The tracker's size before the change came from reads of the 64-entry array
-by an encoded index: each core's snoop slot and each core's snoop response
-check read a whole entry, 16 reads in all. One entry a cycle now loads the
-snoop slots of all its cores, and snoop responses are checked one a cycle,
-which brought the two parts from 26,246 and 29,920 cells to 6,054 and 10,597
-(each synthesized alone). Most of what remains is the four release engines
-(about 19,000 cells each, with the address compare of every entry and the
-64 by 64 wait order), the 64 entries with their event selection (about 620
-cells each), the pass slots (22,601) and the age matrix (16,267).
+Snoop slots of the tracker are loaded by one entry a cycle and snoop
+responses are checked one a cycle, so each part reads the entry array once.
+The two parts take 6,054 and 10,597 cells (each synthesized alone), where a
+read per core took 26,246 and 29,920, and the tracker took 223,147 cells and
+17,697 registers without release records. The release records (``rel_addr``
+and ``rel_way`` of 64 entries) take 2,816 registers and about 41,000 cells,
+mostly the compare of each record's line in the four lookups and the four
+release engines. Most of the rest is the four release engines (about 19,000
+cells each, with the address compare of every entry and the 64 by 64 wait
+order), the 64 entries with their event selection (about 620 cells each),
+the pass slots (22,601) and the age matrix (16,267).
 
 Layout results
 --------------

@@ -101,7 +101,7 @@ Properties
      - unbounded
      - pass
      - 3 s
-   * - ``bd_core_srsp``, one core, queue depth 2
+   * - ``bd_core_srsp``, one core, queue depth 2 and depth 4
      - The followed message leaves after exactly the messages ahead of it,
        with its own core, opcode, tag, ID, address and poison. Nothing leaves
        that did not arrive, and nothing passes a write-back that the bank has
@@ -109,7 +109,7 @@ Properties
      - abc pdr
      - unbounded
      - pass
-     - 15 s
+     - 15 s, 61 s
    * - ``bd_trk_srsp``, full size (64 entries, 8 cores)
      - A snoop response that is taken clears exactly its own core's bit in
        the entry it names, when the interface rules let it count, and
@@ -126,7 +126,7 @@ Properties
 Times are the wall-clock times that ``make formal`` printed on the project
 machine. The cover tasks take 1 s to 6 s each, except 10 s for
 ``bd_fwd_window`` and 24 s for ``bd_trk_srsp``. The whole target takes about
-6 minutes.
+7 minutes.
 
 Environment assumptions
 -----------------------

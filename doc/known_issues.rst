@@ -71,6 +71,19 @@ Design weaknesses
      - A replayed request more than eight attempts old can be taken as new.
        ``top_review_b`` replays only the last eight attempts.
 
+   * - A GrantAck for an entry that is still missing or merged waits in its
+       core's SRSP queue until ``EVT_FILL_DONE`` grants the entry.
+     - The entry frees at its GrantAck only once it is granted. Taking the
+       GrantAck of a missing entry needs ``rac_served`` from the RAC and a bank
+       that retries a new miss of an entry whose previous fill is unfinished,
+       and neither is in this build. A remote read's ID therefore does not yet
+       turn around in the cycle of its GrantAck, as the remote path's budget
+       needs.
+   * - The tracker synthesized alone takes 264,363 cells.
+     - The release records add a compare of every entry's record line to each
+       of the four lookups and four release engines (about 41,000 cells). A
+       few shared records per bank would be smaller but would make a
+       GrantAck wait for a free record.
    * - The forward handler picks write-back buffer reads by lowest entry.
      - A forward with a high entry number could wait behind a steady stream
        of lower ones. No test has shown it.
@@ -101,6 +114,15 @@ Verification gaps
        binary.
    * - The testbench declares no cover points.
      - Coverage is measured on lines and branches only.
+   * - The rule that a line has one lock holder (or only the readers of one
+       fill) has no formal proof.
+     - It rests on the bank's P1 hold and the release engines of all 64
+       entries. ``bd_tracker_chk`` checks it at every new hold in simulation.
+   * - The tracker unit testbench's bank chooses victims without regard to
+       release records.
+     - The real bank keeps a record's way out of victim choice
+       (``trk_locked_ways``). The tracker checker therefore counts a hold
+       only until the GrantAck.
    * - The core egress reservation has no formal proof.
      - Its proof did not finish within 15 minutes at full size and was left
        out of ``make formal``.

@@ -84,6 +84,16 @@ Properties
      - pass
      - 20 s
 
+   * - ``bd_trk_lookup``, full size (64 entries)
+     - Every hold on the looked-up line (a request's lock, a release record
+       or a victim lock) makes the lookup hit and name a holder as the
+       owner, else a reserved entry. Every way that a hold keeps in the set
+       is out of victim choice. The line is remote, and mergeable, exactly
+       when its owner waits for the home without data.
+     - abc pdr
+     - unbounded
+     - pass
+     - 38 s
    * - ``bd_trk_age`` with ``bd_trk_oldest``, 4 slots, 2 banks
      - The age matrix orders every pair of inserted slots as they were
        inserted, the lower bank first within a cycle. Exactly one waiter is
@@ -126,7 +136,7 @@ Properties
 Times are the wall-clock times that ``make formal`` printed on the project
 machine. The cover tasks take 1 s to 6 s each, except 10 s for
 ``bd_fwd_window`` and 24 s for ``bd_trk_srsp``. The whole target takes about
-7 minutes.
+8 minutes.
 
 Environment assumptions
 -----------------------
@@ -135,6 +145,12 @@ Environment assumptions
 number is accepted only when the check returns ``SYN_NONE``, and an answer
 names a number inside the window that was accepted and not yet answered.
 The watched number is a free input held constant after reset.
+
+``bd_trk_lookup`` is proved for any contents of the 64 entries, under the lock
+rule for the remote answers only: an entry that waits for the home holds its
+line alone. The bank grants a lock only when the lookup shows no holder other
+than the requester, so the lookup proof is the tracker's part of the rule
+that a line has one lock holder.
 
 ``bd_trk_age`` is proved under the rule of the tracker's event decode: a bank
 inserts at most one slot a cycle, two banks never insert the same slot, and
@@ -205,5 +221,5 @@ the time available at full size, with either k-induction or ``abc pdr``, so
 it is not part of ``make formal``. The rule that a line has one lock holder (or only the granted readers of
 one fill) depends on the bank's P1 hold and on the release engines of all 64
 entries. No wrapper that keeps that protocol at a small size was built, so
-the rule is checked in simulation only (``bd_tracker_chk``), at every new
-lock.
+beyond the lookup's part the rule is checked in simulation only
+(``bd_tracker_chk``), at every new hold.

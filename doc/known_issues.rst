@@ -115,8 +115,8 @@ Verification gaps
    * - The testbench declares no cover points.
      - Coverage is measured on lines and branches only.
    * - The rule that a line has one lock holder (or only the readers of one
-       fill) has no formal proof.
-     - It rests on the bank's P1 hold and the release engines of all 64
+       fill) is proved only for the tracker's lookup.
+     - It also rests on the bank's P1 hold and the release engines of all 64
        entries. ``bd_tracker_chk`` checks it at every new hold in simulation.
    * - The tracker unit testbench's bank chooses victims without regard to
        release records.

@@ -1,0 +1,24 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+
+cover: mode cover
+cover: depth 2
+
+[engines]
+prove: abc pdr
+cover: smtbmc yices
+
+[script]
+read_slang --top bd_trk_lookup_formal bd_pkg.sv bd_lookup_if.sv bd_trk_pkg.sv bd_trk_lookup.sv bd_trk_lookup_formal.sv
+prep -top bd_trk_lookup_formal
+
+[files]
+../rtl/bd_pkg.sv
+../rtl/if/bd_lookup_if.sv
+../rtl/trk/bd_trk_pkg.sv
+../rtl/trk/bd_trk_lookup.sv
+bd_trk_lookup_formal.sv

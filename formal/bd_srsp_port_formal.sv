@@ -98,7 +98,7 @@ module bd_srsp_port_formal
   logic start;
   logic passes;
 
-  assign start = !tracking_q && push && follow;
+  assign start  = !tracking_q && push && follow;
   assign passes = start && deliver && (outstanding_q == '0);
 
   always_ff @(posedge clk) begin

@@ -135,7 +135,7 @@ module bd_srsp_trk_formal
 
   always_ff @(posedge clk) begin
     if (started_q && rst_n) begin
-      cover (fire[2] && counts[2] && srsp[2].op == SRSP_SNPACKDATA && grant_ack[3'd5 * 8 + 1]);
+      cover (fire[2] && counts[2] && srsp[2].op == SRSP_SNPACKDATA && grant_ack[3'd5*8+1]);
       cover ($past(dropped_q[1]) && fire[1] && counts[1] && snoop[1]);
     end
   end

@@ -32,8 +32,8 @@ module bd_trk_order_formal
       .SLOTS(SLOTS)
   ) u_oldest (
       .waiting(waiting),
-      .older(older),
-      .oldest(oldest)
+      .older  (older),
+      .oldest (oldest)
   );
 
   logic started_q = 1'b0;
@@ -117,10 +117,15 @@ module bd_trk_order_formal
 
   always_ff @(posedge clk) begin
     if (started_q && rst_n) begin
-      cover (same_cycle_q && waiting[first] && waiting[second] && oldest[first] &&
-             $countones(waiting) == SLOTS);
+      cover (same_cycle_q && waiting[first] && waiting[second] && oldest[first] && $countones(
+          waiting
+      ) == SLOTS);
       cover (live_q[first] && live_q[second] && waiting[first] && waiting[second] &&
-             oldest[second] && $past(inserted[first]) && $past(live_q[first]));
+             oldest[second] && $past(
+          inserted[first]
+      ) && $past(
+          live_q[first]
+      ));
     end
   end
 

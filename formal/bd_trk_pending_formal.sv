@@ -77,10 +77,16 @@ module bd_trk_pending_formal
   // a round of three cores that ends with two answers in one cycle
   always_ff @(posedge clk) begin
     if (started_q && rst_n) begin
-      cover (entry.state == TRK_SNOOP && $countones(expect_q) == 3 && entry.pending == '0 &&
-             $countones($past(entry.pending)) == 2);
-      cover (entry.vstate == VIC_EVICT && $past(entry.vstate) == VIC_SNOOP &&
-             $countones(expect_q) == 2);
+      cover (entry.state == TRK_SNOOP && $countones(
+          expect_q
+      ) == 3 && entry.pending == '0 && $countones(
+          $past(entry.pending)
+      ) == 2);
+      cover (entry.vstate == VIC_EVICT && $past(
+          entry.vstate
+      ) == VIC_SNOOP && $countones(
+          expect_q
+      ) == 2);
     end
   end
 

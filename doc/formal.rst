@@ -127,11 +127,60 @@ Properties
      - pass
      - 56 s
 
+   * - ``bd_trk_lookup``, full size (64 entries)
+     - Every hold on the looked-up line (a request's lock, a release record
+       or a victim lock) makes the lookup hit and name a holder as the
+       owner, else a reserved entry. Every way that a hold keeps in the set
+       is out of victim choice. The line is remote, and mergeable, exactly
+       when its owner waits for the home without data.
+     - abc pdr
+     - unbounded
+     - pass
+     - 38 s
+   * - ``bd_trk_age`` with ``bd_trk_oldest``, 4 slots, 2 banks
+     - The age matrix orders every pair of inserted slots as they were
+       inserted, the lower bank first within a cycle. Exactly one waiter is
+       woken when any waits, and never one inserted after another waiter.
+     - abc pdr
+     - unbounded
+     - pass
+     - 1 s
+   * - ``bd_trk_entry``, full size (8 cores)
+     - The pending-snoop vector equals the cores snooped in the round less
+       those whose answer was counted, so it empties exactly when the last
+       of them has answered. A victim snoop round ends in the cycle after
+       that.
+     - abc pdr
+     - unbounded
+     - pass
+     - 3 s
+   * - ``bd_core_srsp``, one core, queue depth 2 and depth 4
+     - The followed message leaves after exactly the messages ahead of it,
+       with its own core, opcode, tag, ID, address and poison. Nothing leaves
+       that did not arrive, and nothing passes a write-back that the bank has
+       not finished.
+     - abc pdr
+     - unbounded
+     - pass
+     - 15 s, 61 s
+   * - ``bd_trk_srsp``, full size (64 entries, 8 cores)
+     - A snoop response that is taken clears exactly its own core's bit in
+       the entry it names, when the interface rules let it count, and
+       nothing else does. Its data goes to that entry's buffer. A GrantAck
+       that is taken frees exactly its own entry, and only once that entry
+       is granted with no release record or victim lock left. A GrantAck
+       for an entry still being filled, or still handing on its last locks,
+       waits. A response that does not count is reported in the next cycle.
+     - smtbmc yices
+     - unbounded, k-induction with k = 2
+     - pass
+     - 144 s
+
 Times are the wall-clock times that ``make formal`` printed on the project
-machine, partly while it was loaded. The cover tasks take 1 s to 2 s each,
+machine, partly while it was loaded. The cover tasks take 1 s to 6 s each,
 except 11 s for ``bd_fwd_window``, 10 s for ``bd_rac``, 22 s for ``bd_wbb``
-and 5 s for ``bd_rsp_buffer``. The whole target took 3.5 to 5.3
-minutes.
+and 24 s for ``bd_trk_srsp``. The whole target took up to 8 minutes on the
+loaded machine.
 
 Environment assumptions
 -----------------------
@@ -171,6 +220,32 @@ free inputs held constant after reset. The unbounded proof (``abc pdr``) did
 not finish within 300 s at 4 entries, so the result is bounded. Without the
 fix that keeps a miss sent from P2 out of ``R_WAIT`` until its event arrives,
 the same run fails at step 3 with two live entries on one line.
+
+``bd_trk_lookup`` is proved for any contents of the 64 entries, under the lock
+rule for the remote answers only: an entry that waits for the home holds its
+line alone. The bank grants a lock only when the lookup shows no holder other
+than the requester, so the lookup proof is the tracker's part of the rule
+that a line has one lock holder.
+
+``bd_trk_age`` is proved under the rule of the tracker's event decode: a bank
+inserts at most one slot a cycle, two banks never insert the same slot, and
+only inserted slots wait. The followed pair is a free input held constant
+after reset.
+
+``bd_trk_entry`` is proved under the contracts of the parts around it: a
+snoop leaves only for a core that has one to send, a response counts only
+for a core whose snoop has left and that has not answered, the completion
+pass is picked only with the vector empty, a request arrives only at an
+idle entry, and ``EVT_FILL_DONE`` comes only to a missing entry whose victim
+is out. The ``bd_trk_srsp`` proof shows the second contract, and the
+tracker checker the others in simulation.
+
+``bd_core_srsp`` is proved with free port traffic, ready inputs and events.
+The write-back arbiter takes only an offered write-back and the error log
+only a pending record. The line data is left out of the followed message,
+because the queue's own proof covers it. Together with the ``bd_trk_srsp``
+proof this gives the SRSP path of one core: messages leave ingress once and
+in order, and each snoop response clears one pending bit or is reported.
 
 ``bd_err_log`` counts reports by ``syndrome_class`` of ``bd_pkg``, and the
 wrapper computes the expected class counts, the logged record (lowest
@@ -225,11 +300,22 @@ and disable themselves while ``rst_n`` is not 1.
        ``a_retry_in_window``, with a cover each)
      - the ``rac`` unit testbench, and the top-level testbench, which binds
        every unit's checker
+   * - ``tracker`` and every top-level test
+     - ``bd_tracker_chk``: a new lock on a line is its only one or a share
+       of the same fill, a woken waiter is the first on the line, and the
+       pending vector holds exactly the snooped cores that have not answered
+     - the ``tracker`` unit testbench and ``dv/tb``
+   * - ``io_core_ingress`` and every top-level test
+     - ``bd_core_srsp_chk``: each core's SRSP messages leave once, in arrival
+       order, against a reference queue
+     - the ``io_core_ingress`` unit testbench and ``dv/tb``
 
 Not covered
 -----------
 
 The two beats of a data line leaving back to back are checked in simulation
-only (``bd_core_egress_chk``). The tracker's pending-snoop vector and
-line lock depend on all 64 entries and the bank protocol, and were not
-isolated.
+only (``bd_core_egress_chk``). The rule that a line has one lock holder (or
+only the granted readers of one fill) depends on the bank's P1 hold and on
+the release engines of all 64 entries. No wrapper that keeps that protocol
+at a small size was built, so beyond the lookup's part the rule is checked
+in simulation only (``bd_tracker_chk``), at every new hold.

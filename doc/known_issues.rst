@@ -43,9 +43,6 @@ Targets and tests
      - ``crc_hdr`` and ``crc_dat`` are written bit-serially. Written plainly
        they miss by 7.5 ns. Rewriting them as one XOR per check bit over a
        constant mask table is the RTL fix, and has not been done.
-   * - The tracker synthesized alone misses 384 MHz by 282 ps.
-     - The lock lookup reads the owner's state through a 64-way multiplexer.
-       In the whole design the same path has a full cycle and meets.
 
 Design weaknesses
 -----------------
@@ -60,6 +57,19 @@ Design weaknesses
        forever.
      - The RAC has no answer timeout. The specified fabric delivers every
        message, and the testbench's faults are copies added to the traffic.
+   * - A GrantAck for an entry that is still missing or merged waits in its
+       core's SRSP queue until ``EVT_FILL_DONE`` grants the entry.
+     - The entry frees at its GrantAck only once it is granted. Taking the
+       GrantAck of a missing entry needs ``rac_served`` from the RAC and a bank
+       that retries a new miss of an entry whose previous fill is unfinished,
+       and neither is in this build. A remote read's ID therefore does not yet
+       turn around in the cycle of its GrantAck, as the remote path's budget
+       needs.
+   * - The tracker synthesized alone takes 264,363 cells.
+     - The release records add a compare of every entry's record line to each
+       of the four lookups and four release engines (about 41,000 cells). A
+       few shared records per bank would be smaller but would make a
+       GrantAck wait for a free record.
 
 Verification gaps
 -----------------
@@ -81,3 +91,12 @@ Verification gaps
      - The epoch is two bits, so four cache resets within the 1,024-cycle
        copy lifetime would let such a copy through. Only the reduced build's
        64-cycle sweep makes that possible, and no test does it.
+   * - The rule that a line has one lock holder (or only the readers of one
+       fill) is proved only for the tracker's lookup.
+     - It also rests on the bank's P1 hold and the release engines of all 64
+       entries. ``bd_tracker_chk`` checks it at every new hold in simulation.
+   * - The tracker unit testbench's bank chooses victims without regard to
+       release records.
+     - The real bank keeps a record's way out of victim choice
+       (``trk_locked_ways``). The tracker checker therefore counts a hold
+       only until the GrantAck.

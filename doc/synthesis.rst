@@ -159,11 +159,11 @@ class ends near zero slack.
      - 0
      - +13
    * - ``bd_tracker``
-     - 268,797
-     - 17,739
-     - 36,396
+     - 264,363 (268,797 before)
+     - 20,513 (17,739 before)
+     - 35,300
      - 8
-     - -282
+     - +39 (-282 before)
    * - ``bd_wbb``
      - 19,474
      - 3,518
@@ -262,13 +262,6 @@ miss it in other runs and need an RTL change.
        over the message masked by a constant table, so that the CRC is a
        tree of depth log2 of the message width whatever the synthesis
        settings.
-   * - ``lookup[1].addr[7]`` to ``lookup[1].trk_mergeable`` of
-       ``bd_tracker`` synthesized alone, with 781 ps at both ports
-     - 282 ps, depth 33
-     - Compute ``trk_remote`` and ``trk_mergeable`` for each entry in
-       parallel with the address compare and pick them with the one-hot
-       first match, instead of encoding the owner's index and reading
-       ``entries[owner]`` through a 64-way multiplexer.
 
 Under ideal clocks before buffering, the worst path of the full build runs
 from the fabric-in DAT header register through the RAC's direct-path checks
@@ -278,10 +271,25 @@ meet by the estimate. No bank's P0 issue depends on another bank's pipeline
 in the same cycle, and no path between two banks is among the 200 worst
 endpoints (``build/syn/full/ends.txt``).
 
-In the whole top the tracker lookup runs from a bank's P1 register to its P2
-register with the whole cycle, and meets. Alone, the tracker has only the
-40% of the cycle that the port budgets leave, which is also its budget in a
-layout unit by unit.
+The tracker synthesized alone has only the 40% of the cycle that the port
+budgets leave for its lock lookup, which is also its budget in a layout unit
+by unit. The lookup computes each entry's answers (``trk_remote``,
+``trk_mergeable``) beside the address compare and selects them with an AND-OR
+over the match vector, and the owner's index comes from a tree of pairs
+(``first_index``). Its worst path now runs from ``lookup[0].addr`` to
+``trk_owner`` with +39 ps and depth 19 (``make synth-unit UNIT=bd_tracker``).
+
+Snoop slots of the tracker are loaded by one entry a cycle and snoop
+responses are checked one a cycle, so each part reads the entry array once.
+The two parts take 6,054 and 10,597 cells (each synthesized alone), where a
+read per core took 26,246 and 29,920, and the tracker took 223,147 cells and
+17,697 registers without release records. The release records (``rel_addr``
+and ``rel_way`` of 64 entries) take 2,816 registers and about 41,000 cells,
+mostly the compare of each record's line in the four lookups and the four
+release engines. Most of the rest is the four release engines (about 19,000
+cells each, with the address compare of every entry and the 64 by 64 wait
+order), the 64 entries with their event selection (about 620 cells each),
+the pass slots (22,601) and the age matrix (16,267).
 
 Layout results
 --------------

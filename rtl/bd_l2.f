@@ -31,6 +31,7 @@ rtl/ram/bd_ram_sp.sv
 rtl/ram/bd_ram_1r1w.sv
 rtl/ecc/bd_secded_enc.sv
 rtl/ecc/bd_secded_dec.sv
+rtl/io/bd_core_srsp.sv
 rtl/io/bd_core_ingress.sv
 rtl/io/bd_rsp_buffer.sv
 rtl/io/bd_core_egress.sv
@@ -47,6 +48,7 @@ rtl/bank/bd_bank_back.sv
 rtl/bank/bd_bank.sv
 rtl/trk/bd_trk_pkg.sv
 rtl/trk/bd_trk_age.sv
+rtl/trk/bd_trk_oldest.sv
 rtl/trk/bd_trk_entry.sv
 rtl/trk/bd_trk_lookup.sv
 rtl/trk/bd_trk_pass.sv

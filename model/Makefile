@@ -7,7 +7,7 @@ RUMUR_FLAGS ?= --pack-state off
 
 # each protocol model is its constants followed by the shared protocol
 MODELS := msg_level msg_level_reset msg_level_replay_home msg_level_replay_fwd compose_abstract \
-          compose_abstract_reset compose_detail bank_pipe
+          compose_abstract_reset compose_detail bank_pipe remote_fill
 
 .PHONY: all clean
 .SECONDARY:
@@ -36,6 +36,12 @@ $(BUILD)/%.m: %.m protocol.m | $(BUILD)
 
 $(BUILD)/bank_pipe.m: bank_pipe.m | $(BUILD)
 	cp $< $@
+
+$(BUILD)/remote_fill.m: remote_fill.m | $(BUILD)
+	cp $< $@
+
+# the request budget ends every run in an idle state, so progress is left to the liveness check
+$(BUILD)/remote_fill.c: override RUMUR_FLAGS += --deadlock-detection off
 
 $(BUILD)/%.c: $(BUILD)/%.m
 	$(RUMUR) $(RUMUR_FLAGS) --output $@ $<

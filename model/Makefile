@@ -7,7 +7,7 @@ RUMUR_FLAGS ?= --pack-state off
 
 # each protocol model is its constants followed by the shared protocol
 MODELS := msg_level msg_level_reset msg_level_replay_home msg_level_replay_fwd compose_abstract \
-          compose_abstract_reset compose_detail bank_pipe remote_fill
+          compose_abstract_reset compose_detail bank_pipe remote_fill remote_fill_progress
 
 .PHONY: all clean
 .SECONDARY:
@@ -40,8 +40,11 @@ $(BUILD)/bank_pipe.m: bank_pipe.m | $(BUILD)
 $(BUILD)/remote_fill.m: remote_fill.m | $(BUILD)
 	cp $< $@
 
-# the request budget ends every run in an idle state, so progress is left to the liveness check
-$(BUILD)/remote_fill.c: override RUMUR_FLAGS += --deadlock-detection off
+$(BUILD)/remote_fill_progress.m: remote_fill.m | $(BUILD)
+	sed -e 's/CORE1_REQUESTS: 1;/CORE1_REQUESTS: 0;/' -e 's/CHECK_PROGRESS: false;/CHECK_PROGRESS: true;/' $< > $@
+
+# the request budget ends every run in an idle state, which the deadlock check would report
+$(BUILD)/remote_fill.c $(BUILD)/remote_fill_progress.c: override RUMUR_FLAGS += --deadlock-detection off
 
 $(BUILD)/%.c: $(BUILD)/%.m
 	$(RUMUR) $(RUMUR_FLAGS) --output $@ $<

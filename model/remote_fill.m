@@ -18,7 +18,10 @@ const
   CHECK_PROGRESS: false;
   -- the first line the home may forward
   FORWARD_FIRST_LINE: 1;
-  -- each can be set to try a proposed fix
+  -- rac_filling refers to the current request and clears at the entry's next miss, which
+  -- is sent only once the previous fill is done; cleared, the design is as first reviewed
+  FILLING_PER_REQUEST: true;
+  -- each can be set to try another fix
   RETRY_MISS_WHILE_FILLING: false;
   WAKE_FORWARD_ON_FILL_DONE: false;
 
@@ -629,7 +632,7 @@ begin
     endif;
     rac[k].req_line := l;
     rac[k].req := R_SEND;
-    if none_set(rac[k].unserved) & rac[k].buf = BUF_NONE then
+    if rac[k].buf = BUF_NONE & !(FILLING_PER_REQUEST & rac[k].unblock) then
       send_request(k, rac[k].req_kind, l);
     endif;
   endswitch;
@@ -796,6 +799,7 @@ begin
     endfor;
   case EVT_MISS:
     trk[k].state := TRK_MISS;
+    if FILLING_PER_REQUEST then rac[k].filling := false; endif;
     rac[k].served := false;
     rac[k].merge_closed := false;
     wake_forward(l);
@@ -1299,7 +1303,7 @@ begin
 
   -- a held miss goes once the entry's readers are served
   for e: core_t do
-    if rac[e].req = R_SEND & rac[e].buf = BUF_NONE then
+    if rac[e].req = R_SEND & rac[e].buf = BUF_NONE & !(FILLING_PER_REQUEST & rac[e].unblock) then
       send_request(e, rac[e].req_kind, rac[e].req_line);
     endif;
   endfor;

@@ -19,7 +19,8 @@ const
   -- the first line the home may forward
   FORWARD_FIRST_LINE: 1;
   -- rac_filling refers to the current request and clears at the entry's next miss, which
-  -- is sent only once the previous fill is done; cleared, the design is as first reviewed
+  -- is sent only once the previous fill is done; cleared, rac_filling clears only at
+  -- EVT_FILL_DONE and a miss waits only for the previous readers
   FILLING_PER_REQUEST: true;
   -- each can be set to try another fix
   RETRY_MISS_WHILE_FILLING: false;
@@ -1301,7 +1302,7 @@ begin
     endif;
   endif;
 
-  -- a held miss goes once the entry's readers are served
+  -- a held miss goes once the previous request is finished
   for e: core_t do
     if rac[e].req = R_SEND & rac[e].buf = BUF_NONE & !(FILLING_PER_REQUEST & rac[e].unblock) then
       send_request(e, rac[e].req_kind, rac[e].req_line);
@@ -1699,3 +1700,40 @@ liveness "every request completes"
     core[k].pending = REQ_NONE & forall l: line_t do !core[k].writeback[l] endforall
   endforall &
   forall l: line_t do env[l].forward = 0 endforall;
+
+-- cases the model must reach
+cover "a merge is taken in the cycle its owner's Data is in the fabric-in register"
+  exists l: line_t do
+    evt[l].valid & fab_in.valid & evt[l].kind = EVT_MERGE & evt[l].owner = fab_in.entry
+  endexists;
+
+cover "the direct path loads a fill with a merged reader"
+  exists l: line_t do
+    fill_reg[l].valid & fill_reg[l].cores[0] & fill_reg[l].cores[1]
+  endexists;
+
+cover "the fill engine offers an owner's fill"
+  stage_b.valid & stage_b.owner;
+
+cover "an entry misses on one line while its fill of the other is still in the bank"
+  exists k: core_t do
+    rac[k].unblock & trk[k].state = TRK_MISS & trk[k].line != rac[k].unblock_line
+  endexists;
+
+cover "a GrantAck waits behind a WbData of the same core"
+  exists k: core_t do
+    wb_in_flight[k] & core[k].srsp_count > 0 & core[k].srsp[0].op = SRSP_GRANTACK
+  endexists;
+
+cover "a forward waits on a release record"
+  fwd.state = FWD_WAIT &
+  exists e: core_t do rel[e].main & rel[e].line = fwd.line endexists;
+
+cover "a forward waits on a line whose fill is not yet installed"
+  fwd.state = FWD_WAIT &
+  exists r: core_t do rac[r].unblock & rac[r].unblock_line = fwd.line endexists;
+
+cover "a request without a slot in P2 is retried"
+  exists l: line_t do
+    evt[l].valid & evt[l].kind = EVT_RETRY & !evt[l].completion
+  endexists;

@@ -6,7 +6,8 @@ rumur. The message-level model holds the whole two-level protocol for one line
 address: the L1s, each cluster's L2 with its tracker, remote access cache (RAC),
 write-back buffer and forward handler, the home and an unordered fabric. The
 compositional models check the same protocol at three clusters, and at two L1s
-per cluster. The pipeline model follows one bank cycle by cycle. Every model checks
+per cluster. The pipeline model follows one bank cycle by cycle, and the remote
+fill model follows the remote read path through two banks. Every model checks
 ownership, data value, the absence of unexpected messages and deadlock, and the
 smaller ones also check that every request can complete.
 
@@ -36,6 +37,8 @@ Files
        cluster 1 abstracted
    * - ``model/bank_pipe.m``
      - the bank pipeline model
+   * - ``model/remote_fill.m``
+     - the remote fill model
    * - ``model/Makefile``
      - builds and runs the checkers; ``msg_level_replay_home``,
        ``msg_level_replay_fwd`` and ``msg_level_reset`` are ``msg_level.m`` with
@@ -327,6 +330,92 @@ failure, because the fill holds the line in its local phase until its pass has
 decoded, so a forward waits. DR-02 needs the victim eviction to show, and the
 victim is not in this model.
 
+Remote fill model
+-----------------
+
+The remote fill model follows a remote read cycle by cycle, from the miss in P2
+to the hand-on of the line by the release record. It has one cluster with two
+cores and two lines, line A in bank 0 and line B in bank 1. Two lines are the
+least at which a tracker entry can be reused for another line while the fill
+of its previous request is still in a bank, and two cores the least at which a
+reader can merge onto a fill or hold the fill's bank.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - modelled work
+   * - banks
+     - P0 pick by the priority order of the design, the P1 hold, the lock
+       lookup in P1, decode in P2, the response line written in P4 and an
+       unused slot given back there. Each bank holds one line, so the P1 hold
+       applies to every pass of the bank.
+   * - events
+     - registered, taken by the tracker, RAC and forward handler in the cycle
+       after P2, and ``EVT_MISS`` also taken by the RAC in P2 (``p2_evt``)
+   * - tracker
+     - entry states, the GrantAck rule, release records with
+       ``rel_fill_wait``, the release engine, wait lists with the placement of
+       a forward, the wake of a forward at ``EVT_MISS`` and at a release that
+       leaves only remote locks, and a waiter whose lookup missed a release
+       in the last three cycles
+   * - RAC
+     - the direct path with its conditions, the fill engine stages A and B,
+       merges and their closing, readers served from the line buffer,
+       ``rac_filling``, ``rac_served`` and ``rac_merge_closed`` with their
+       registered timing, Unblock at ``EVT_FILL_DONE``
+   * - core ports
+     - the request port register and its holds, SRSP retired in arrival
+       order behind a WbData until ``EVT_WB_DONE``, response buffers of two
+       lines, the RAC's reservation granted in the cycle it is asked for and
+       the banks' a cycle later, after the RAC's and lower bank first
+   * - home
+     - answers a request while it is not forwarding to the cluster, and
+       forwards ``FwdGetS``, ``FwdGetX`` or ``Inv`` for line B by its record
+       of the cluster while the cluster has no transaction open on B. The
+       other clusters store and drop their copies.
+
+The cores issue RdS, RdX and Upg, store, drop clean lines, write back, and take
+responses and snoops whenever they choose. Every run has a request budget.
+Core 0 makes at most two requests, so that it can reuse its entry on the other
+line. Core 1 makes at most one, a RdS of line A, so that it can merge onto the
+fill of core 0 or hold the fill in its bank. The home starts out recording the
+cluster as owner of line B, which the cluster has dropped clean, so that a
+forward can meet B without a third request. Data is one bit per line and is
+kept relative to the latest store, so that the stored value adds no states.
+
+The checks are single writer, the data value of every L1 copy and of every read
+response, the directory against the L1 copies (a valid copy has its sharer bit,
+and E or M has the line in E or M with ``l1_excl``, except for a core whose
+fill is loaded but not yet installed), the order of snoops against grants (no
+snoop for a line reaches a core whose response for the line is unread or whose
+GrantAck has not been taken), and unexpected messages. The request budget ends
+every run in an idle state, which rumur's deadlock check would report, so the
+check is off for this model. Deadlock is checked instead by two invariants: a
+waiting request waits on a locked line, and a waiting forward waits on a line
+in its local phase. A forward that waits on a remote phase is never released,
+because the home holds the missing request until the forward is answered.
+
+``remote_fill_progress`` is the same model with core 1 making no request, and
+adds the progress property: from every reachable state a state is reachable in
+which no core has a request or write-back outstanding and no forward is
+unanswered. It fails when the release engine does not hand a line on. With core
+1's read, the liveness check still had 6.2 million states to prove after the
+safety search, at about 2,600 a second, so it was stopped and is not run.
+
+``FILLING_PER_REQUEST`` selects the rule for ``rac_filling``. Set, as in the
+design, the signal refers to the entry's current request: it clears in the
+cycle after the entry's next ``EVT_MISS``, and that miss is sent only once the
+previous fill is done, its Unblock sent and its readers served. Cleared, the
+signal clears only in the cycle after ``EVT_FILL_DONE`` and a miss is sent once
+the readers are served, which gives ``model_remote_forward_stale_filling``
+after 307,106 states. With the signal cleared, setting
+``RETRY_MISS_WHILE_FILLING`` (a miss of an entry whose previous fill is
+unfinished is decided ``EVT_RETRY``) also removes the failure, and the model
+passes in 6,575,995 states. ``WAKE_FORWARD_ON_FILL_DONE`` wakes a waiting
+forward when a missing entry on its line turns remote at ``EVT_FILL_DONE``.
+It has not been run to the end.
+
 Results
 -------
 
@@ -372,6 +461,10 @@ Measured on the 8-core development machine with ``--threads 3`` in
      - 1 bank, 2 cores, 1 line, with progress
      - 424,362
      - 11 s
+   * - ``remote_fill``
+     - 2 banks, 2 cores, 2 lines, requests 2 and 1, no progress check
+     - 6,528,220
+     - 194 s
 
 A whole ``make model`` took 18 minutes, more than half of it compiling. The
 replay variants, ``compose_abstract_reset`` and ``compose_detail`` leave out the
@@ -431,6 +524,29 @@ The specification left these points open or had to be changed.
     means the owner's line went to the requester. The model also passes when
     ``Data`` with grant S does not poison the line, so that case is poisoned
     only because the specification asks for it.
+13. A request or forward told to wait by a lookup that missed a release of its
+    line is woken when its event is taken. The remote fill model counts a
+    release as missed when it came in the three cycles from the lookup to the
+    event. The design states no rule for this case, and without one such a
+    waiter is never woken.
+14. Stage A of the fill engine takes the first entry, in entry order, that has
+    an owner ready (its previous Unblock has left) or a reader left to serve,
+    and waits for a slot of that core rather than pass it over. The design does
+    not state the order across entries.
+15. A reader merged in the cycle in which stage B writes the owner's response
+    is in both the response, which becomes DataS, and the ``cores`` of the
+    fill pass that P0 takes in that cycle.
+16. ``rac_filling`` refers to the current request of the entry. It clears in
+    the cycle after ``EVT_FILL_DONE`` or the entry's next ``EVT_MISS``,
+    whichever comes first, and the next request is sent only once the previous
+    fill is done, its Unblock sent and its readers served. With the signal
+    kept for the entry, a new miss reads as local until the old fill ends,
+    and a forward that looks the line up then waits with nothing to wake it
+    (``model_remote_forward_stale_filling``).
+17. In the remote fill model a core takes its line in one step and may send
+    its GrantAck in the cycle after the line is written, a cycle sooner than
+    two beats allow. A tracker replay after ``EVT_RETRY`` or a refused merge
+    comes after a free delay rather than eight cycles.
 
 Counterexamples
 ---------------
@@ -496,6 +612,15 @@ Each counterexample is kept as a scenario in ``dv/tests/cases/``.
        owner stores before the ``FwdGetX`` reaches it, and that store goes to
        the reset cluster and is lost after the poisoning.
      - decision 11
+   * - ``model_remote_forward_stale_filling``
+     - ``remote_fill`` with ``FILLING_PER_REQUEST`` cleared
+     - Core 0 takes its DataE for A and its GrantAck frees entry 0 while the
+       fill of A is held in P1 behind a RdS of core 1. Entry 0 misses on B.
+       A ``FwdGetS`` for B (the cluster dropped B clean) looks B up while
+       ``rac_filling`` of entry 0 is still set by A, is told ``FWDR_WAIT``,
+       and is never woken. The forward, the GetS and the home wait on each
+       other.
+     - ``rac_filling`` refers to the current request (decision 16)
 
 Scenario format
 ~~~~~~~~~~~~~~~
@@ -526,6 +651,8 @@ cluster and name only the core).
      - the L2 of cluster C chooses the line as a victim
    * - ``reset cluster C``
      - cache reset of cluster C
+   * - ``core K RdS A``, ``core K take DataE A``, ``line=A``
+     - the remote fill scenarios name the line, A in bank 0 or B in bank 1
    * - ``clock N``
      - N cycles of the bank pass
    * - ``expect TEXT``
@@ -541,8 +668,8 @@ Left out
   cluster with two L1s is not checked.
 * Escalation and the home's reservation for the oldest escalated requester are
   abstracted to a free retry delay. Starvation is not checked.
-* Merging of reads onto a pending ``GetS`` is not modelled. A second reader
-  waits in the wait list.
+* Merging of reads onto a pending ``GetS`` is modelled only in the remote fill
+  model. In the other models a second reader waits in the wait list.
 * CRC, ECC and the error log are not modelled, so poison comes only from a
   cache reset, never from a data error. Every store writes the whole line, and a
   partial store to a poisoned line is not modelled. Copies of responses are not
@@ -552,3 +679,10 @@ Left out
   model has no victim eviction and no write-back buffer.
 * In the bank model the fill's data reaches the core from P4 rather than
   straight from the RAC buffer.
+* The remote fill model has no victims, ``PASS_EVICT`` or write-back buffer,
+  one way per set (so every way is never busy), no Nack, timeout or repeated
+  answer from the home, no poison and no answer that fails its checks. It
+  leaves out the tag write's read slot and the grant of new requests one cycle
+  in eight. A merge onto an entry whose previous readers are still unserved
+  needs a third requester and is not reached. Starvation, such as a
+  write-back at P0 that never wins the bank's slot ask, is not checked.

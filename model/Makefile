@@ -41,7 +41,8 @@ $(BUILD)/remote_fill.m: remote_fill.m | $(BUILD)
 	cp $< $@
 
 $(BUILD)/remote_fill_progress.m: remote_fill.m | $(BUILD)
-	sed -e 's/CORE1_REQUESTS: 1;/CORE1_REQUESTS: 0;/' -e 's/CHECK_PROGRESS: false;/CHECK_PROGRESS: true;/' $< > $@
+	sed -e 's/CORE1_REQUESTS: 1;/CORE1_REQUESTS: 0;/' -e 's/CHECK_PROGRESS: false;/CHECK_PROGRESS: true;/' \
+	    -e '/^-- cases the model must reach/,$$d' $< > $@
 
 # the request budget ends every run in an idle state, which the deadlock check would report
 $(BUILD)/remote_fill.c $(BUILD)/remote_fill_progress.c: override RUMUR_FLAGS += --deadlock-detection off

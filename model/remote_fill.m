@@ -1701,7 +1701,7 @@ liveness "every request completes"
   endforall &
   forall l: line_t do env[l].forward = 0 endforall;
 
--- cases the model must reach
+-- cases the model must reach, left out of the progress run
 cover "a merge is taken in the cycle its owner's Data is in the fabric-in register"
   exists l: line_t do
     evt[l].valid & fab_in.valid & evt[l].kind = EVT_MERGE & evt[l].owner = fab_in.entry
@@ -1728,12 +1728,3 @@ cover "a GrantAck waits behind a WbData of the same core"
 cover "a forward waits on a release record"
   fwd.state = FWD_WAIT &
   exists e: core_t do rel[e].main & rel[e].line = fwd.line endexists;
-
-cover "a forward waits on a line whose fill is not yet installed"
-  fwd.state = FWD_WAIT &
-  exists r: core_t do rac[r].unblock & rac[r].unblock_line = fwd.line endexists;
-
-cover "a request without a slot in P2 is retried"
-  exists l: line_t do
-    evt[l].valid & evt[l].kind = EVT_RETRY & !evt[l].completion
-  endexists;

@@ -396,6 +396,15 @@ waiting request waits on a locked line, and a waiting forward waits on a line
 in its local phase. A forward that waits on a remote phase is never released,
 because the home holds the missing request until the forward is answered.
 
+Cover points, which fail the run when they are not reached, confirm that the
+model reaches a merge taken in the cycle its owner's Data is in the fabric-in
+register, a direct fill with a merged reader, a fill through the engine, an
+entry that misses on one line while its fill of the other is still in the bank,
+a GrantAck behind a WbData of the same core, and a forward waiting on a release
+record. A request pass that reaches P2 without a slot is not reached at this
+size, because the budget leaves no core enough requests to fill its response
+buffer while a request of its own is in flight.
+
 ``remote_fill_progress`` is the same model with core 1 making no request, and
 adds the progress property: from every reachable state a state is reachable in
 which no core has a request or write-back outstanding and no forward is
@@ -419,8 +428,9 @@ It has not been run to the end.
 Results
 -------
 
-Measured on the 8-core development machine with ``--threads 3`` in
-``RUMUR_FLAGS``, while other jobs loaded it, so the times are upper bounds.
+Measured by ``make model`` on the 8-core development machine with
+``--threads 2`` in ``RUMUR_FLAGS``, while other jobs loaded it, so the times
+are upper bounds.
 
 .. list-table::
    :header-rows: 1
@@ -432,43 +442,47 @@ Measured on the 8-core development machine with ``--threads 3`` in
    * - ``msg_level``
      - 2 clusters, 1 L1 each, no copies, with progress
      - 425,818
-     - 18 s
+     - 27 s
    * - ``msg_level_reset``
      - as above, one cache reset of cluster 1, with progress
      - 1,797,388
-     - 83 s
+     - 117 s
    * - ``msg_level_replay_home``
      - as above, one copied request or ``PutM``, no progress check
      - 3,765,952
-     - 71 s
+     - 143 s
    * - ``msg_level_replay_fwd``
      - as above, one copied forward, no progress check
      - 4,506,528
-     - 85 s
+     - 141 s
    * - ``compose_abstract``
      - home, 3 abstracted clusters, with progress
      - 881,618
-     - 24 s
+     - 46 s
    * - ``compose_abstract_reset``
      - as above, one cache reset of cluster 2, no progress check
      - 4,582,796
-     - 132 s
+     - 267 s
    * - ``compose_detail``
      - cluster 0 with 2 L1s, 1 abstracted cluster, no progress check
      - 1,372,242
-     - 38 s
+     - 58 s
    * - ``bank_pipe``
      - 1 bank, 2 cores, 1 line, with progress
      - 424,362
-     - 11 s
+     - 12 s
    * - ``remote_fill``
      - 2 banks, 2 cores, 2 lines, requests 2 and 1, no progress check
      - 6,528,220
-     - 194 s
+     - 121 s
+   * - ``remote_fill_progress``
+     - as above, core 1 makes no request, with progress
+     - 311,007
+     - 16 s
 
-A whole ``make model`` took 18 minutes, more than half of it compiling. The
-replay variants, ``compose_abstract_reset`` and ``compose_detail`` leave out the
-progress check to stay within five minutes.
+A whole ``make model`` took 30 minutes, about half of it compiling. The
+replay variants, ``compose_abstract_reset``, ``compose_detail`` and
+``remote_fill`` leave out the progress check to stay within five minutes.
 A first ``msg_level_reset`` that let either cluster be reset and kept the stale
 messages in the fabric had explored 22 million states in 11 minutes when it was
 stopped.
@@ -686,3 +700,7 @@ Left out
   in eight. A merge onto an entry whose previous readers are still unserved
   needs a third requester and is not reached. Starvation, such as a
   write-back at P0 that never wins the bank's slot ask, is not checked.
+* The remote fill model loads the fill register in the cycle the answer is in
+  the fabric-in register and offers it to P0 from the next cycle. The design
+  now offers ``PASS_FILL`` to P0 in that same cycle and closes P0 in the
+  fill's P2 cycle for its tag write, and the model does not follow this.

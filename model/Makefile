@@ -7,7 +7,7 @@ RUMUR_FLAGS ?= --pack-state off
 
 # each protocol model is its constants followed by the shared protocol
 MODELS := msg_level msg_level_reset msg_level_replay_home msg_level_replay_fwd compose_abstract \
-          compose_abstract_reset compose_detail bank_pipe
+          compose_abstract_reset compose_detail bank_pipe remote_fill remote_fill_progress
 
 .PHONY: all clean
 .SECONDARY:
@@ -36,6 +36,16 @@ $(BUILD)/%.m: %.m protocol.m | $(BUILD)
 
 $(BUILD)/bank_pipe.m: bank_pipe.m | $(BUILD)
 	cp $< $@
+
+$(BUILD)/remote_fill.m: remote_fill.m | $(BUILD)
+	cp $< $@
+
+$(BUILD)/remote_fill_progress.m: remote_fill.m | $(BUILD)
+	sed -e 's/CORE1_REQUESTS: 1;/CORE1_REQUESTS: 0;/' -e 's/CHECK_PROGRESS: false;/CHECK_PROGRESS: true;/' \
+	    -e '/^-- cases the model must reach/,$$d' $< > $@
+
+# the request budget ends every run in an idle state, which the deadlock check would report
+$(BUILD)/remote_fill.c $(BUILD)/remote_fill_progress.c: override RUMUR_FLAGS += --deadlock-detection off
 
 $(BUILD)/%.c: $(BUILD)/%.m
 	$(RUMUR) $(RUMUR_FLAGS) --output $@ $<

@@ -292,7 +292,7 @@ Review of the remote path
 These rows come from a review of the remote path that turns an ID around
 within 128 cycles (``design.rst``, sections Tracker, Remote access cache, Core
 ingress and egress, Fabric ports and Budgets). Rows whose fix is in the
-tracker, the egress or the banks are open until those parts are built.
+tracker, the egress or the banks were built after the RAC's.
 
 .. list-table::
    :header-rows: 1
@@ -313,7 +313,8 @@ tracker, the egress or the banks are open until those parts are built.
        current request only, so a new request is remote from its
        ``EVT_MISS``. The old fill's lock is held by the release record.
      - ``rac`` (a copy of the previous Data after the next miss),
-       ``formal/bd_rac.sby``; the tracker's release record is open
+       ``formal/bd_rac.sby``, ``top_remote_reuse_forward``, Murphi model
+       ``remote_fill`` (case ``model_remote_forward_stale_filling``)
    * - RF-02
      - A reader of the previous request waits for a full response buffer.
        The next request of r is mergeable, a new reader joins the same list
@@ -322,48 +323,51 @@ tracker, the egress or the banks are open until those parts are built.
      - The readers of the current request and those left from the previous
        one are separate lists. The next GetS of r waits only for the old
        list, which drains as its core takes its lines.
-     - ``rac`` (Unblock held back while the entry is reused)
+     - ``rac`` (Unblock held back while the entry is reused),
+       ``top_remote_merge_full_buffer``
    * - RF-03
      - The Data arrives while a dirty victim waits for a write-back buffer
        entry. The engine fills the victim's way before the victim is out.
      - serious
      - Stage A takes an owner only once its victim is out, as the direct
        path does.
-     - ``rac`` (victim after the data), ``bd_rac_chk`` ``a_fill_after_victim``
+     - ``rac`` (victim after the data), ``bd_rac_chk`` ``a_fill_after_victim``,
+       ``top_remote_victim_wbb_full``
    * - RF-04
      - A duplicated older Data, or one that failed its CRC, takes the direct
        path and is written to the core and installed.
      - serious
      - The port checks and the RAC checks are conditions of both paths. A
        failing answer writes nothing and is dropped, logged and counted.
-     - ``rac`` (fault phases, a copy of the previous Data), ``top_faults``
+     - ``rac`` (fault phases, a copy of the previous Data), ``top_faults``,
+       ``top_remote_stale_data``
    * - RF-05
      - A poisoned Data reaches the core and the array as good data.
      - serious
      - The poison bit goes with the line into the line buffer, the fill pass
        and every response made from it.
-     - ``top_ecc``
+     - ``top_ecc``, ``top_remote_poison_merge``
    * - RF-06
      - A Data answer lost on the fabric leaves its request waiting forever.
      - serious
      - None in the block. The specified fabric delivers every message, and
        the testbench's faults are copies added to the traffic. Listed in
        ``known_issues.rst``.
-     - ``top_faults``
+     - ``top_faults``, ``top_remote_corrupt_data``
    * - RF-07
      - A write-back waiting at P0 never gets to ask for a slot while every
        cycle has a P1 pass without one, and the core's later snoop responses
        and GrantAcks wait behind it.
      - serious
      - The write-back asks first in every second cycle it waits.
-     - open
+     - ``top_wb_busy_bank``
    * - RF-08
      - Requests of one core to a higher bank lose every slot to a lower bank
        that keeps the core's buffer full, and retry without bound.
      - serious
      - The banks' asks for one core are served round-robin, with a pointer
        per core.
-     - open
+     - ``top_hit_other_bank``
    * - RF-09
      - With 6 block cycles there is no slack. A fill's tag write in the
        cycle after its P2 closes P0 for the next request of the same ID in

@@ -20,3 +20,8 @@ dv/bind/bd_data_array_bind.sv
 dv/bind/bd_regs_bind.sv
 dv/bind/bd_bank_bind.sv
 dv/bind/bd_lemma_chk.sv
+dv/bind/bd_cover_top.sv
+dv/bind/bd_cover_log.sv
+dv/bind/bd_cover_wbb.sv
+dv/bind/bd_cover_ecc.sv
+dv/bind/bd_cover_fwd_window.sv

@@ -17,4 +17,5 @@ dv/models/fakeram7_128x64.sv
 dv/models/fakeram7_64x256.sv
 dv/bind/bd_ram_bind.sv
 dv/bind/bd_data_array_bind.sv
+dv/bind/bd_cover_ecc.sv
 dv/tests/data_array/tb.sv

@@ -18,4 +18,5 @@ rtl/common/bd_rr_arb.sv
 rtl/fwd/bd_fwd_window.sv
 rtl/fwd/bd_fwd.sv
 rtl/fwd/bd_fwd_chk.sv
+dv/bind/bd_cover_fwd_window.sv
 dv/tests/fwd/tb.sv

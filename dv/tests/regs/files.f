@@ -12,4 +12,5 @@ rtl/regs/bd_regs_chk.sv
 rtl/regs/bd_reset_ctl.sv
 rtl/regs/bd_reset_ctl_chk.sv
 dv/bind/bd_regs_bind.sv
+dv/bind/bd_cover_log.sv
 dv/tests/regs/tb.sv

@@ -13,4 +13,5 @@ rtl/ram/bd_ram_sp.sv
 rtl/common/bd_rr_arb.sv
 rtl/wbb/bd_wbb.sv
 rtl/wbb/bd_wbb_chk.sv
+dv/bind/bd_cover_wbb.sv
 dv/tests/wbb/tb.sv

@@ -114,9 +114,9 @@ equiv:
 equiv-routed:
 	$(call equivalence,$(EQ_ROUTED),$(EQ_BUILD)/$(EQ_UNIT)/routed)
 
-# line and branch coverage of the RTL under Verilator
+# line and branch coverage of the RTL under Verilator, and the cover points
 COVERAGE_BUILD := $(BUILD)/coverage
-COVERAGE_JOBS ?= 4
+COVERAGE_JOBS ?= 2
 COVERAGE_MIN := 90
 VERILATOR_COVERAGE ?= verilator_coverage
 
@@ -126,9 +126,8 @@ coverage:
 	@status=0; \
 	$(PYTHON) dv/coverage/run_coverage.py --jobs $(COVERAGE_JOBS) --out $(COVERAGE_BUILD) \
 		--verilator $(VERILATOR) --verilator-coverage $(VERILATOR_COVERAGE) || status=1; \
-	$(PYTHON) dv/coverage/report.py --data $(COVERAGE_BUILD)/merged.dat \
-		--exclusions dv/coverage/exclusions.txt --out $(COVERAGE_BUILD) --min $(COVERAGE_MIN) \
-		--verilator-coverage $(VERILATOR_COVERAGE) || status=1; \
+	VERILATOR_COVERAGE=$(VERILATOR_COVERAGE) dv/coverage/report.sh $(COVERAGE_BUILD) $(COVERAGE_MIN) \
+		|| status=1; \
 	exit $$status
 
 # formal proofs: every task of every formal/*.sby, each in its own folder

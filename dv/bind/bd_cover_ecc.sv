@@ -21,10 +21,14 @@ module bd_cover_ecc
     end
   end
 
-  c_ecc_single_beat0 : cover property (@(posedge clk) disable iff (!rst_n) single_error[0]);
-  c_ecc_single_beat1 : cover property (@(posedge clk) disable iff (!rst_n) single_error[1]);
-  c_ecc_double_beat0 : cover property (@(posedge clk) disable iff (!rst_n) double_error[0]);
-  c_ecc_double_beat1 : cover property (@(posedge clk) disable iff (!rst_n) double_error[1]);
+  c_ecc_single_beat0 :
+  cover property (@(posedge clk) disable iff (!rst_n) single_error[0]);
+  c_ecc_single_beat1 :
+  cover property (@(posedge clk) disable iff (!rst_n) single_error[1]);
+  c_ecc_double_beat0 :
+  cover property (@(posedge clk) disable iff (!rst_n) double_error[0]);
+  c_ecc_double_beat1 :
+  cover property (@(posedge clk) disable iff (!rst_n) double_error[1]);
 
 endmodule
 

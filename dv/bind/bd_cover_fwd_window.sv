@@ -26,7 +26,11 @@ module bd_cover_fwd_window
     end else begin
       if (accept && check_syn == SYN_NONE) received[check_seq] = 1;
       for (int f = 0; f < NUM_FWD; f++) if (answer_valid[f]) answered[answer_seq[f]] = 1;
-      while (received.exists(oldest) && answered.exists(oldest)) begin
+      while (received.exists(
+          oldest
+      ) && answered.exists(
+          oldest
+      )) begin
         received.delete(oldest);
         answered.delete(oldest);
         oldest++;
@@ -34,7 +38,8 @@ module bd_cover_fwd_window
     end
   end
 
-  c_fwd_window_far_edge : cover property (@(posedge clk) disable iff (!rst_n) far_edge);
+  c_fwd_window_far_edge :
+  cover property (@(posedge clk) disable iff (!rst_n) far_edge);
 
 endmodule
 

@@ -40,20 +40,32 @@ module bd_cover_log
   end
 
   // syndrome classes reaching the log
-  c_log_integrity : cover property (@(posedge clk) disable iff (!rst_n) logged[ERRC_INTEGRITY]);
-  c_log_format : cover property (@(posedge clk) disable iff (!rst_n) logged[ERRC_FORMAT]);
-  c_log_stale : cover property (@(posedge clk) disable iff (!rst_n) logged[ERRC_STALE]);
-  c_log_replay : cover property (@(posedge clk) disable iff (!rst_n) logged[ERRC_REPLAY]);
-  c_log_protocol : cover property (@(posedge clk) disable iff (!rst_n) logged[ERRC_PROTOCOL]);
-  c_log_core : cover property (@(posedge clk) disable iff (!rst_n) logged[ERRC_CORE]);
-  c_log_ecc_corrected : cover property (@(posedge clk) disable iff (!rst_n) logged[ERRC_ECC_CORR]);
-  c_log_ecc_uncorrected : cover property (@(posedge clk) disable iff (!rst_n) logged[ERRC_ECC_UNCORR]);
+  c_log_integrity :
+  cover property (@(posedge clk) disable iff (!rst_n) logged[ERRC_INTEGRITY]);
+  c_log_format :
+  cover property (@(posedge clk) disable iff (!rst_n) logged[ERRC_FORMAT]);
+  c_log_stale :
+  cover property (@(posedge clk) disable iff (!rst_n) logged[ERRC_STALE]);
+  c_log_replay :
+  cover property (@(posedge clk) disable iff (!rst_n) logged[ERRC_REPLAY]);
+  c_log_protocol :
+  cover property (@(posedge clk) disable iff (!rst_n) logged[ERRC_PROTOCOL]);
+  c_log_core :
+  cover property (@(posedge clk) disable iff (!rst_n) logged[ERRC_CORE]);
+  c_log_ecc_corrected :
+  cover property (@(posedge clk) disable iff (!rst_n) logged[ERRC_ECC_CORR]);
+  c_log_ecc_uncorrected :
+  cover property (@(posedge clk) disable iff (!rst_n) logged[ERRC_ECC_UNCORR]);
 
   // single reports
-  c_grant_no_entry : cover property (@(posedge clk) disable iff (!rst_n) grant_no_entry);
-  c_snoop_not_pending : cover property (@(posedge clk) disable iff (!rst_n) snoop_not_pending);
-  c_stale_epoch : cover property (@(posedge clk) disable iff (!rst_n) stale_epoch);
-  c_grantack_none : cover property (@(posedge clk) disable iff (!rst_n) grantack_none);
+  c_grant_no_entry :
+  cover property (@(posedge clk) disable iff (!rst_n) grant_no_entry);
+  c_snoop_not_pending :
+  cover property (@(posedge clk) disable iff (!rst_n) snoop_not_pending);
+  c_stale_epoch :
+  cover property (@(posedge clk) disable iff (!rst_n) stale_epoch);
+  c_grantack_none :
+  cover property (@(posedge clk) disable iff (!rst_n) grantack_none);
 
 endmodule
 

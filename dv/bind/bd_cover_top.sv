@@ -29,11 +29,11 @@ module bd_cover_top
     input logic [NUM_CORES-1:0][     PA_W-1:0] core_snp_addr,
     input logic [NUM_CORES-1:0][SNP_TAG_W-1:0] core_snp_tag,
 
-    input logic [NUM_CORES-1:0]               core_srsp_valid,
-    input logic [NUM_CORES-1:0]               core_srsp_ready,
-    input logic [NUM_CORES-1:0][         1:0] core_srsp_op,
-    input logic [NUM_CORES-1:0][    PA_W-1:0] core_srsp_addr,
-    input logic [NUM_CORES-1:0]               core_srsp_beat,
+    input logic [NUM_CORES-1:0]           core_srsp_valid,
+    input logic [NUM_CORES-1:0]           core_srsp_ready,
+    input logic [NUM_CORES-1:0][     1:0] core_srsp_op,
+    input logic [NUM_CORES-1:0][PA_W-1:0] core_srsp_addr,
+    input logic [NUM_CORES-1:0]           core_srsp_beat,
 
     input logic                 fab_req_out_valid,
     input logic                 fab_req_out_ready,
@@ -126,6 +126,10 @@ module bd_cover_top
   logic apb_rst_n_q;
   logic por_n_q;
 
+  // runs from a random initial state would report hits before the first power-on reset,
+  // so this flag alone has an initial value and every point waits for it
+  bit powered = 1'b0;
+
   always_comb begin
     lookup_locked = 1'b0;
     for (int b = 0; b < NUM_BANKS; b++)
@@ -213,15 +217,18 @@ module bd_cover_top
         addr = line_of(core_req_addr[c]);
         slot = c * (1 << TXN_ID_W) + int'(core_req_id[c]);
         if (reset_ack_open) hit_req_held = 1;
-        if (!request_open[slot] && unblock_pending(request_addr[slot]) &&
-            !grantacks_open.exists(key(c, request_addr[slot])))
+        if (!request_open[slot] && unblock_pending(
+                request_addr[slot]
+            ) && !grantacks_open.exists(
+                key(c, request_addr[slot])
+            ))
           hit_id_reuse = 1;
         if (core_req_ready[c]) begin
           foreach (grantacks_open[k])
           if (k[LINE_ADDR_W-1:0] == addr && k[CORE_W+LINE_ADDR_W-1-:CORE_W] != core_t'(c))
             hit_req_while_grantack = 1;
           request_open[slot] = 1'b1;
-          request_op[slot] = core_req_op_e'(core_req_op[c]);
+          request_op[slot]   = core_req_op_e'(core_req_op[c]);
           request_addr[slot] = addr;
         end
       end
@@ -239,12 +246,15 @@ module bd_cover_top
 
       if (core_snp_valid[c] && core_snp_ready[c] && !core_snp_tag[c][SNP_TAG_FWD_BIT]) begin
         addr = line_of(core_snp_addr[c]);
-        if (core_snp_op[c] == SNP_INV && !requested_by_other(c, addr) && !forward_open(addr))
+        if (core_snp_op[c] == SNP_INV && !requested_by_other(c, addr) && !forward_open(addr)) begin
+          if (core_req_valid[c] && core_req_op[c] == REQ_UPG && line_of(core_req_addr[c]) == addr)
+            hit_victim_upgrade = 1;
           for (int id = 0; id < (1 << TXN_ID_W); id++) begin
             slot = c * (1 << TXN_ID_W) + id;
             if (request_open[slot] && request_op[slot] == REQ_UPG && request_addr[slot] == addr)
               hit_victim_upgrade = 1;
           end
+        end
         snoops_open[key(c, addr)] = 1;
       end
 
@@ -269,8 +279,8 @@ module bd_cover_top
       int entry;
       entry = int'(req_out.hdr.tag.entry);
       home_open[entry] <= 1'b1;
-      rac_busy[entry] <= 1'b1;
-      home_tag[entry] = req_out.hdr.tag;
+      rac_busy[entry]  <= 1'b1;
+      home_tag[entry]  = req_out.hdr.tag;
       home_addr[entry] = req_out.hdr.addr;
       if (req_out.hdr.msg_type == MSG_GETX)
         for (int t = 0; t < NUM_TRK; t++)
@@ -315,8 +325,9 @@ module bd_cover_top
         end
         MSG_CLRESET: reset_ack_open <= 1'b1;
         MSG_NACKSD, MSG_FWDACK, MSG_SHACK, MSG_INVACK: begin
-          if (rsp_out.hdr.msg_type == MSG_NACKSD && forwards.exists(rsp_out.hdr.seq) &&
-              forwards[rsp_out.hdr.seq].msg_type == MSG_FWDGETX)
+          if (rsp_out.hdr.msg_type == MSG_NACKSD && forwards.exists(
+                  rsp_out.hdr.seq
+              ) && forwards[rsp_out.hdr.seq].msg_type == MSG_FWDGETX)
             hit_fwdgetx_dropped = 1;
           forwards.delete(rsp_out.hdr.seq);
         end
@@ -349,29 +360,29 @@ module bd_cover_top
       forwards[fwd_in.hdr.seq] = '{fwd_in.hdr.msg_type, addr};
     end
 
-    fwdgetx_dropped <= hit_fwdgetx_dropped;
-    fwd_meets_putm <= hit_fwd_meets_putm;
-    victim_upgrade <= hit_victim_upgrade;
-    nack_all_cores <= hit_nack_all_cores;
-    nack_escalated <= hit_nack_escalated;
-    backoff_cap <= hit_backoff_cap;
-    srsp_after_wbdata <= hit_srsp_after_wbdata;
-    fwd_before_unblock <= hit_fwd_before_unblock;
-    cluster_reset_ack <= rsp_in_ok && rsp_in.hdr.msg_type == MSG_CLRESETACK;
-    poison_putm <= fab_dat_out_valid && fab_dat_out_ready && dat_out.poison &&
-        dat_out.hdr.msg_type == MSG_PUTM;
-    poison_shwb <= fab_dat_out_valid && fab_dat_out_ready && dat_out.poison &&
-        dat_out.hdr.msg_type == MSG_SHWB;
-    poison_data_out <= fab_dat_out_valid && fab_dat_out_ready && dat_out.poison &&
-        dat_out.hdr.msg_type == MSG_DATA;
-    poison_data_in <= dat_in_ok && dat_in.poison && dat_in.hdr.msg_type == MSG_DATA;
-    req_while_grantack <= hit_req_while_grantack;
-    fwd_meets_eviction <= hit_fwd_meets_eviction;
-    req_held_for_reset_ack <= hit_req_held;
-    grantack_before_unblock <= hit_grantack_before_unblock;
-    id_reuse_before_unblock <= hit_id_reuse;
-    upg_sent_as_getx <= hit_upg_as_getx;
-    inv_meets_putm <= hit_inv_meets_putm;
+    fwdgetx_dropped <= powered && hit_fwdgetx_dropped;
+    fwd_meets_putm <= powered && hit_fwd_meets_putm;
+    victim_upgrade <= powered && hit_victim_upgrade;
+    nack_all_cores <= powered && hit_nack_all_cores;
+    nack_escalated <= powered && hit_nack_escalated;
+    backoff_cap <= powered && hit_backoff_cap;
+    srsp_after_wbdata <= powered && hit_srsp_after_wbdata;
+    fwd_before_unblock <= powered && hit_fwd_before_unblock;
+    cluster_reset_ack <= powered && (rsp_in_ok && rsp_in.hdr.msg_type == MSG_CLRESETACK);
+    poison_putm <= powered && (fab_dat_out_valid && fab_dat_out_ready && dat_out.poison &&
+        dat_out.hdr.msg_type == MSG_PUTM);
+    poison_shwb <= powered && (fab_dat_out_valid && fab_dat_out_ready && dat_out.poison &&
+        dat_out.hdr.msg_type == MSG_SHWB);
+    poison_data_out <= powered && (fab_dat_out_valid && fab_dat_out_ready && dat_out.poison &&
+        dat_out.hdr.msg_type == MSG_DATA);
+    poison_data_in <= powered && (dat_in_ok && dat_in.poison && dat_in.hdr.msg_type == MSG_DATA);
+    req_while_grantack <= powered && hit_req_while_grantack;
+    fwd_meets_eviction <= powered && hit_fwd_meets_eviction;
+    req_held_for_reset_ack <= powered && hit_req_held;
+    grantack_before_unblock <= powered && hit_grantack_before_unblock;
+    id_reuse_before_unblock <= powered && hit_id_reuse;
+    upg_sent_as_getx <= powered && hit_upg_as_getx;
+    inv_meets_putm <= powered && hit_inv_meets_putm;
 
     // phases open when a reset arrives
     phase_open[PHASE_REQUEST] <= request_open != '0;
@@ -383,6 +394,7 @@ module bd_cover_top
     rst_n_q <= rst_n;
     apb_rst_n_q <= apb_rst_n;
     por_n_q <= por_n;
+    if (!por_n) powered <= 1'b1;
 
     // a cache reset ends every transaction of the cluster, and the L1s are emptied with it
     if (!rst_n) begin
@@ -400,56 +412,100 @@ module bd_cover_top
   end
 
   // corner cases of the requirements
-  c_fwdgetx_dropped_line : cover property (@(posedge clk) fwdgetx_dropped);
-  c_fwd_meets_putm : cover property (@(posedge clk) fwd_meets_putm);
-  c_victim_pending_upgrade : cover property (@(posedge clk) victim_upgrade);
-  c_nack_all_cores : cover property (@(posedge clk) nack_all_cores);
+  c_fwdgetx_dropped_line :
+  cover property (@(posedge clk) powered && fwdgetx_dropped);
+  c_fwd_meets_putm :
+  cover property (@(posedge clk) powered && fwd_meets_putm);
+  c_victim_pending_upgrade :
+  cover property (@(posedge clk) powered && victim_upgrade);
+  c_nack_all_cores :
+  cover property (@(posedge clk) powered && nack_all_cores);
 
   // retry and resources
-  c_nack_escalated : cover property (@(posedge clk) nack_escalated);
-  c_backoff_cap : cover property (@(posedge clk) backoff_cap);
-  c_trackers_all_busy : cover property (@(posedge clk) disable iff (!rst_n) &trk_busy);
-  c_rac_all_busy : cover property (@(posedge clk) disable iff (!rst_n) &rac_busy);
-  c_rsp_lines_full : cover property (@(posedge clk) disable iff (!rst_n) |(rsv_valid & ~rsv_grant));
+  c_nack_escalated :
+  cover property (@(posedge clk) powered && nack_escalated);
+  c_backoff_cap :
+  cover property (@(posedge clk) powered && backoff_cap);
+  c_trackers_all_busy :
+  cover property (@(posedge clk) disable iff (!rst_n) powered && &trk_busy);
+  c_rac_all_busy :
+  cover property (@(posedge clk) disable iff (!rst_n) powered && &rac_busy);
+  c_rsp_lines_full :
+  cover property (@(posedge clk) disable iff (!rst_n) powered && |(rsv_valid & ~rsv_grant));
 
   // design review cases
-  c_srsp_after_wbdata : cover property (@(posedge clk) srsp_after_wbdata);
-  c_fwd_before_unblock : cover property (@(posedge clk) fwd_before_unblock);
-  c_cluster_reset_ack : cover property (@(posedge clk) cluster_reset_ack);
-  c_poison_putm : cover property (@(posedge clk) poison_putm);
-  c_poison_shwb : cover property (@(posedge clk) poison_shwb);
-  c_poison_data_out : cover property (@(posedge clk) poison_data_out);
-  c_poison_data_in : cover property (@(posedge clk) poison_data_in);
-  c_req_while_grantack : cover property (@(posedge clk) req_while_grantack);
-  c_fwd_meets_eviction : cover property (@(posedge clk) fwd_meets_eviction);
-  c_req_held_for_reset_ack : cover property (@(posedge clk) req_held_for_reset_ack);
-  c_grantack_before_unblock : cover property (@(posedge clk) grantack_before_unblock);
-  c_id_reuse_before_unblock : cover property (@(posedge clk) id_reuse_before_unblock);
-  c_upg_sent_as_getx : cover property (@(posedge clk) upg_sent_as_getx);
-  c_inv_meets_putm : cover property (@(posedge clk) inv_meets_putm);
-  c_fwd_wake : cover property (@(posedge clk) disable iff (!rst_n) |fwd_wake);
-  c_lookup_locked_ways : cover property (@(posedge clk) disable iff (!rst_n) lookup_locked);
-  c_apb_reset_with_epoch : cover property (@(posedge clk) apb_rst_n_q && !apb_rst_n && epoch != '0);
+  c_srsp_after_wbdata :
+  cover property (@(posedge clk) powered && srsp_after_wbdata);
+  c_fwd_before_unblock :
+  cover property (@(posedge clk) powered && fwd_before_unblock);
+  c_cluster_reset_ack :
+  cover property (@(posedge clk) powered && cluster_reset_ack);
+  c_poison_putm :
+  cover property (@(posedge clk) powered && poison_putm);
+  c_poison_shwb :
+  cover property (@(posedge clk) powered && poison_shwb);
+  c_poison_data_out :
+  cover property (@(posedge clk) powered && poison_data_out);
+  c_poison_data_in :
+  cover property (@(posedge clk) powered && poison_data_in);
+  c_req_while_grantack :
+  cover property (@(posedge clk) powered && req_while_grantack);
+  c_fwd_meets_eviction :
+  cover property (@(posedge clk) powered && fwd_meets_eviction);
+  c_req_held_for_reset_ack :
+  cover property (@(posedge clk) powered && req_held_for_reset_ack);
+  c_grantack_before_unblock :
+  cover property (@(posedge clk) powered && grantack_before_unblock);
+  c_id_reuse_before_unblock :
+  cover property (@(posedge clk) powered && id_reuse_before_unblock);
+  c_upg_sent_as_getx :
+  cover property (@(posedge clk) powered && upg_sent_as_getx);
+  c_inv_meets_putm :
+  cover property (@(posedge clk) powered && inv_meets_putm);
+  c_fwd_wake :
+  cover property (@(posedge clk) disable iff (!rst_n) powered && |fwd_wake);
+  c_lookup_locked_ways :
+  cover property (@(posedge clk) disable iff (!rst_n) powered && lookup_locked);
+  c_apb_reset_with_epoch :
+  cover property (@(posedge clk) powered && apb_rst_n_q && !apb_rst_n && epoch != '0);
 
   // each reset in each phase
-  c_cache_reset_request : cover property (@(posedge clk) rst_n_q && !rst_n && phase_open[PHASE_REQUEST]);
-  c_cache_reset_home : cover property (@(posedge clk) rst_n_q && !rst_n && phase_open[PHASE_HOME]);
-  c_cache_reset_unblock : cover property (@(posedge clk) rst_n_q && !rst_n && phase_open[PHASE_UNBLOCK]);
-  c_cache_reset_snoop : cover property (@(posedge clk) rst_n_q && !rst_n && phase_open[PHASE_SNOOP]);
-  c_cache_reset_forward : cover property (@(posedge clk) rst_n_q && !rst_n && phase_open[PHASE_FORWARD]);
-  c_cache_reset_writeback : cover property (@(posedge clk) rst_n_q && !rst_n && phase_open[PHASE_WRITEBACK]);
-  c_apb_reset_request : cover property (@(posedge clk) apb_rst_n_q && !apb_rst_n && phase_open[PHASE_REQUEST]);
-  c_apb_reset_home : cover property (@(posedge clk) apb_rst_n_q && !apb_rst_n && phase_open[PHASE_HOME]);
-  c_apb_reset_unblock : cover property (@(posedge clk) apb_rst_n_q && !apb_rst_n && phase_open[PHASE_UNBLOCK]);
-  c_apb_reset_snoop : cover property (@(posedge clk) apb_rst_n_q && !apb_rst_n && phase_open[PHASE_SNOOP]);
-  c_apb_reset_forward : cover property (@(posedge clk) apb_rst_n_q && !apb_rst_n && phase_open[PHASE_FORWARD]);
-  c_apb_reset_writeback : cover property (@(posedge clk) apb_rst_n_q && !apb_rst_n && phase_open[PHASE_WRITEBACK]);
-  c_power_reset_request : cover property (@(posedge clk) por_n_q && !por_n && phase_open[PHASE_REQUEST]);
-  c_power_reset_home : cover property (@(posedge clk) por_n_q && !por_n && phase_open[PHASE_HOME]);
-  c_power_reset_unblock : cover property (@(posedge clk) por_n_q && !por_n && phase_open[PHASE_UNBLOCK]);
-  c_power_reset_snoop : cover property (@(posedge clk) por_n_q && !por_n && phase_open[PHASE_SNOOP]);
-  c_power_reset_forward : cover property (@(posedge clk) por_n_q && !por_n && phase_open[PHASE_FORWARD]);
-  c_power_reset_writeback : cover property (@(posedge clk) por_n_q && !por_n && phase_open[PHASE_WRITEBACK]);
+  c_cache_reset_request :
+  cover property (@(posedge clk) powered && rst_n_q && !rst_n && phase_open[PHASE_REQUEST]);
+  c_cache_reset_home :
+  cover property (@(posedge clk) powered && rst_n_q && !rst_n && phase_open[PHASE_HOME]);
+  c_cache_reset_unblock :
+  cover property (@(posedge clk) powered && rst_n_q && !rst_n && phase_open[PHASE_UNBLOCK]);
+  c_cache_reset_snoop :
+  cover property (@(posedge clk) powered && rst_n_q && !rst_n && phase_open[PHASE_SNOOP]);
+  c_cache_reset_forward :
+  cover property (@(posedge clk) powered && rst_n_q && !rst_n && phase_open[PHASE_FORWARD]);
+  c_cache_reset_writeback :
+  cover property (@(posedge clk) powered && rst_n_q && !rst_n && phase_open[PHASE_WRITEBACK]);
+  c_apb_reset_request :
+  cover property (@(posedge clk) powered && apb_rst_n_q && !apb_rst_n && phase_open[PHASE_REQUEST]);
+  c_apb_reset_home :
+  cover property (@(posedge clk) powered && apb_rst_n_q && !apb_rst_n && phase_open[PHASE_HOME]);
+  c_apb_reset_unblock :
+  cover property (@(posedge clk) powered && apb_rst_n_q && !apb_rst_n && phase_open[PHASE_UNBLOCK]);
+  c_apb_reset_snoop :
+  cover property (@(posedge clk) powered && apb_rst_n_q && !apb_rst_n && phase_open[PHASE_SNOOP]);
+  c_apb_reset_forward :
+  cover property (@(posedge clk) powered && apb_rst_n_q && !apb_rst_n && phase_open[PHASE_FORWARD]);
+  c_apb_reset_writeback :
+  cover property (@(posedge clk) powered && apb_rst_n_q && !apb_rst_n && phase_open[PHASE_WRITEBACK]);
+  c_power_reset_request :
+  cover property (@(posedge clk) powered && por_n_q && !por_n && phase_open[PHASE_REQUEST]);
+  c_power_reset_home :
+  cover property (@(posedge clk) powered && por_n_q && !por_n && phase_open[PHASE_HOME]);
+  c_power_reset_unblock :
+  cover property (@(posedge clk) powered && por_n_q && !por_n && phase_open[PHASE_UNBLOCK]);
+  c_power_reset_snoop :
+  cover property (@(posedge clk) powered && por_n_q && !por_n && phase_open[PHASE_SNOOP]);
+  c_power_reset_forward :
+  cover property (@(posedge clk) powered && por_n_q && !por_n && phase_open[PHASE_FORWARD]);
+  c_power_reset_writeback :
+  cover property (@(posedge clk) powered && por_n_q && !por_n && phase_open[PHASE_WRITEBACK]);
 
 endmodule
 
@@ -503,13 +559,25 @@ bind bd_l2 bd_cover_top u_cover (
     .esc_threshold(cfg.esc_threshold),
     .trk_busy(trk_alloc.busy),
     .fwd_wake(wake.fwd_wake),
-    .rsv_valid({rsp_wr[4].rsv_valid, rsp_wr[3].rsv_valid, rsp_wr[2].rsv_valid, rsp_wr[1].rsv_valid, rsp_wr[0].rsv_valid}),
-    .rsv_grant({rsp_wr[4].rsv_grant, rsp_wr[3].rsv_grant, rsp_wr[2].rsv_grant, rsp_wr[1].rsv_grant, rsp_wr[0].rsv_grant}),
+    .rsv_valid({
+      rsp_wr[4].rsv_valid,
+      rsp_wr[3].rsv_valid,
+      rsp_wr[2].rsv_valid,
+      rsp_wr[1].rsv_valid,
+      rsp_wr[0].rsv_valid
+    }),
+    .rsv_grant({
+      rsp_wr[4].rsv_grant,
+      rsp_wr[3].rsv_grant,
+      rsp_wr[2].rsv_grant,
+      rsp_wr[1].rsv_grant,
+      rsp_wr[0].rsv_grant
+    }),
     .lookup_valid({lookup[3].valid, lookup[2].valid, lookup[1].valid, lookup[0].valid}),
     .lookup_locked_ways({
-        lookup[3].trk_locked_ways | lookup[3].fwd_locked_ways,
-        lookup[2].trk_locked_ways | lookup[2].fwd_locked_ways,
-        lookup[1].trk_locked_ways | lookup[1].fwd_locked_ways,
-        lookup[0].trk_locked_ways | lookup[0].fwd_locked_ways
+      lookup[3].trk_locked_ways | lookup[3].fwd_locked_ways,
+      lookup[2].trk_locked_ways | lookup[2].fwd_locked_ways,
+      lookup[1].trk_locked_ways | lookup[1].fwd_locked_ways,
+      lookup[0].trk_locked_ways | lookup[0].fwd_locked_ways
     })
 );

@@ -9,9 +9,12 @@ module bd_cover_wbb
     input logic rd_hit
 );
 
-  c_wbb_full : cover property (@(posedge clk) disable iff (!rst_n) free_vec == '0);
-  c_wbb_read_hit : cover property (@(posedge clk) disable iff (!rst_n) rd_rsp_valid && rd_hit);
-  c_wbb_read_miss : cover property (@(posedge clk) disable iff (!rst_n) rd_rsp_valid && !rd_hit);
+  c_wbb_full :
+  cover property (@(posedge clk) disable iff (!rst_n) free_vec == '0);
+  c_wbb_read_hit :
+  cover property (@(posedge clk) disable iff (!rst_n) rd_rsp_valid && rd_hit);
+  c_wbb_read_miss :
+  cover property (@(posedge clk) disable iff (!rst_n) rd_rsp_valid && !rd_hit);
 
 endmodule
 

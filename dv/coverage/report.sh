@@ -27,9 +27,10 @@ fi
 # line and branch figures of the RTL
 # the testbench, models and checkers carry only cover points, which must not count as lines
 "$verilator_coverage" --write-info "$out/merged.info" "$merged" || errors+=("verilator_coverage --write-info failed")
-lcov "${lcov_rc[@]}" -q --remove "$out/merged.info" 'dv/*' '*/dv/*' '*_chk.sv' \
+lcov "${lcov_rc[@]}" -q --ignore-errors unused --remove "$out/merged.info" 'dv/*' '*/dv/*' '*_chk.sv' \
   -o "$out/rtl.info" > "$out/lcov.log" 2>&1 || errors+=("lcov --remove failed, see $out/lcov.log")
-lcov "${lcov_rc[@]}" --list "$out/rtl.info" > "$out/files.txt" 2>> "$out/lcov.log"
+lcov "${lcov_rc[@]}" -q --list "$out/rtl.info" 2>> "$out/lcov.log" |
+  sed '/^Message summary:/,$d' > "$out/files.txt"
 lcov "${lcov_rc[@]}" --summary "$out/rtl.info" > "$out/lcov_summary.txt" 2>&1
 
 {
@@ -55,7 +56,7 @@ rm -rf "$out/annotate"
   --annotate-points "$merged" > "$out/annotate.log" 2>&1 ||
   errors+=("verilator_coverage --annotate failed, see $out/annotate.log")
 grep -rh 'point: type=user ' "$out/annotate" |
-  sed -n 's/^-\([0-9]*\) *point: type=user comment=\([A-Za-z0-9_]*\) hier=\(.*\)$/\1 \2 \3/p' |
+  sed -n 's/^[-+]\([0-9]*\) *point: type=user comment=\([A-Za-z0-9_]*\) hier=\(.*\)$/\1 \2 \3/p' |
   sort -k2,2 -k3,3 > "$out/cover_points.txt"
 
 # points that no test reaches yet are listed in the document with the reason

@@ -4,8 +4,10 @@ Coverage
 Line and branch coverage of the RTL is measured with Verilator, because the
 simulator that runs the regression counts neither. Every test of
 ``dv/tests/tests.txt`` is built with coverage and run with each of its seeds,
-and the counts of the passing runs are merged. ``make coverage`` does this and
-fails unless the merged figures meet the targets below.
+and the counts of the passing runs are merged. The same runs count the cover
+points of the test plan, which are SVA cover properties in bound modules under
+``dv/bind/``. ``make coverage`` does all of this and fails unless the merged
+figures meet the target below and every cover point is hit.
 
 Measured code
 -------------
@@ -14,14 +16,14 @@ Only the sources under ``rtl/`` are measured. The testbench, the reference
 model's monitor, the memory macro models under ``dv/models/`` and the bound
 checkers (``rtl/*/bd_*_chk.sv``) are switched off in
 ``dv/coverage/coverage.vlt``, so they add neither points nor build time. Their
-cover properties and covergroups are still counted.
+cover properties are still counted.
 
-Verilator places two kinds of point, and both are reported as it counts them:
+Verilator places two kinds of point in the RTL:
 
 .. list-table::
    :header-rows: 1
 
-   * - Figure
+   * - Kind
      - Points
    * - line
      - every procedural block, every arm of an ``if`` that has an ``else``,
@@ -30,10 +32,11 @@ Verilator places two kinds of point, and both are reported as it counts them:
      - both arms of every conditional operator, and the taken and the
        fall-through arm of every ``if`` without an ``else``
 
-Together the two cover every decision in procedural code and in continuous
-assignments. Continuous assignments without a conditional operator carry no
-point, and the functions of ``bd_pkg`` get none from Verilator either. A point is covered when it was reached at least once in any
-passing run.
+``verilator_coverage --write-info`` turns them into an lcov trace, in which
+a source line is covered when any point on it was reached, and each branch
+point is one branch. ``lcov --summary`` gives the line and branch figures from
+that trace. Continuous assignments without a conditional operator carry no
+point, and the functions of ``bd_pkg`` get none either.
 
 A source point reached from several tops or instances is counted once, so a
 unit's figure combines its own unit test with the top-level tests. A bank, for
@@ -48,14 +51,15 @@ Flow
 ``+define+``, ``+incdir+`` and ``+libext+``) are run-time arguments and are
 passed to the model when it runs. Tests whose remaining sources, defines and
 C files are the same share one model. All top-level tests except
-``top_reduced_smoke`` therefore run from one model of ``dv/tb/files.f``, and
-the reduced build and each unit test get a model of their own.
+``top_reduced_smoke`` therefore run from one model of ``dv/tb/files.f``, which
+is built once, and the reduced build and each unit test get a model of their
+own.
 
 Every model is verilated with ``--coverage-line --coverage-user --assert
 --timing``. Its C++ is compiled with ``OPT_FAST=-O1``, which takes about
 half the compile time of the default ``-Os``. One generated makefile
 holds the verilation, compilation and runs, and is run with
-``COVERAGE_JOBS`` jobs (4 by default), which the C++ compiles share through
+``COVERAGE_JOBS`` jobs (2 by default), which the C++ compiles share through
 make's job server. Each run gets ``+seed=N`` and ``+verilator+seed+N`` and is
 stopped at the test's time-out. A test marked ``randinit`` also gets
 ``+verilator+rand+reset+2``, so every variable without an initial value
@@ -66,8 +70,7 @@ line and no ``FAIL`` in its log. Only passing runs are merged with
 ``verilator_coverage --write``. A run that fails, times out or does not build
 fails the target, unless the test is marked ``known`` in the test list.
 
-``dv/coverage/report.py`` then reads the merged data, keeps the points in
-``rtl/``, applies the exclusions and writes:
+``dv/coverage/report.sh`` then calls the tools on the merged data and writes:
 
 .. list-table::
    :header-rows: 1
@@ -75,119 +78,582 @@ fails the target, unless the test is marked ``known`` in the test list.
    * - File in ``build/coverage/``
      - Contents
    * - ``summary.txt``
-     - line and branch figures per unit and overall, the files with the most
-       uncovered points, the exclusions and the cover points
-   * - ``uncovered.txt``
-     - every uncovered point by file, with its lines, kind and source text
-   * - ``rtl.dat``
-     - the counted points alone, in Verilator's format
+     - the figures of every RTL file and overall from ``lcov --list`` and
+       ``lcov --summary``, every cover point with its hits, and the errors
+   * - ``rtl.info``
+     - the lcov trace of the RTL, from which ``lcov --remove`` has taken the
+       cover points of ``dv/`` and of the checkers
    * - ``annotate/``
-     - the RTL sources annotated by ``verilator_coverage --annotate``
+     - the sources annotated by ``verilator_coverage --annotate``, with every
+       point and its count, and ``%`` on each line with a point never reached
+   * - ``cover_points.txt``
+     - the hits of each cover point in each instance, taken from the
+       annotated sources
    * - ``merged.dat``
      - the merged data of every passing run
    * - ``<build>/``
      - each model, its logs, and the log and data of each run
 
-A unit is a folder of ``rtl/``. ``bd_l2.sv`` and ``bd_pkg.sv`` are reported
-as ``top``.
+``genhtml build/coverage/rtl.info -o build/coverage/html`` gives the same
+trace as browsable pages.
 
 Checks
 ------
 
 The target fails when any of the following holds:
 
-* the overall line or branch figure is under 90%
+* the line or the branch figure of ``lcov --summary`` is under 90%
+* that summary or the annotated sources cannot be read
 * a run fails or a model does not build
 * a source under ``rtl/`` or ``dv/`` changed while the models were built and
   run, since a model can then mix old and new files
-* the data, a line of it or a section of the tool's summary cannot be read
-* the totals of the script differ from ``verilator_coverage --report
-  summary`` on ``rtl.dat``
-* an exclusion matches no point, or an excluded point was reached
-* a declared cover point was never hit
+* a cover point was never hit and is not listed under `Points not hit`_
+* a listed point was hit, or is not declared
 
 The target of 90% is fixed and is never lowered to match a result.
 
 Exclusions
 ----------
 
-Exclusions are kept in ``dv/coverage/exclusions.txt``, one a line, as the
-file, a line range or a ``/pattern/`` matched against the point's line, and
-the reason. Only code that cannot be reached by design may be excluded, such
-as the ``default`` arm of a case that lists every value of its selector, or a
+Exclusions are ``coverage_off`` lines in ``dv/coverage/coverage.vlt``, each
+under a comment that gives its reason, so Verilator places no point there.
+Only code that cannot be reached by design may be excluded, such as a
 defensive arm that the checkers prove unreachable. Code that is merely hard to
-reach is left counted and reported, and needs a test.
+reach is left counted, and needs a test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - Excluded
+     - Reason
+   * - ``rtl/trk/bd_trk_entry.sv``
+     - line 146, the ``default`` arm of the event case
+     - ``bd_tracker`` sets ``evt_hit`` only for the eight event kinds that
+       have arms here
+
+An exclusion names a line number, so it must be moved when the lines above it
+change. The annotated source shows whether the excluded line still holds the
+arm.
 
 Note that the runs from a random initial state can reach such an arm before
 reset, as they reach the ``default`` arm of ``bd_bank_decode``, and an arm
 that is reached stays counted.
 
-An exclusion that matches nothing is an error, so exclusions are removed
-when the RTL that they name is removed. An excluded point that is reached is
-an error too, since the point was reachable after all.
-
 Cover points
 ------------
 
-Cover properties and covergroups in the testbench, the checkers or the RTL
-are counted with ``--coverage-user`` and listed with their hit counts in
-``summary.txt``. Each must be hit at least once. Verilator ignores ``binsof``
-and returns 0 from ``get_coverage()``, so only the plain hit counts of the
-bins are used.
-
-Results
--------
-
-The figures below were measured with ``make coverage`` as CI runs it (8
-jobs on the 8-core build machine, 12 minutes for the whole CI run). The merge
-holds every run of the test list except ``top_remote_bw``, a known issue.
+The cover points are SVA cover properties in five bound modules. Where they
+can, they watch the ports of the cluster, the interfaces of ``rtl/if/`` and
+the ports of units whose internals change often, and keep their own record of
+the transactions open at the ports. Only ``bd_cover_log`` and
+``bd_cover_wbb`` read signals inside a unit.
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit
-     - Line
-     - Branch
-   * - bank
-     - 100.0% (81/81)
-     - 99.2% (131/132)
-   * - common
-     - 100.0% (9/9)
-     - 100.0% (28/28)
-   * - ecc
-     - 100.0% (7/7)
-     - no points
-   * - fwd
-     - 100.0% (70/70)
-     - 100.0% (114/114)
-   * - io
-     - 100.0% (66/66)
-     - 100.0% (80/80)
-   * - rac
-     - 100.0% (65/65)
-     - 100.0% (108/108)
-   * - ram
-     - 100.0% (4/4)
-     - 100.0% (12/12)
-   * - regs
-     - 100.0% (46/46)
-     - 96.6% (56/58)
-   * - trk
-     - 98.9% (92/93)
-     - 98.2% (165/168)
-   * - wbb
-     - 100.0% (29/29)
-     - 100.0% (46/46)
-   * - overall
-     - 99.8% (469/470)
-     - 99.2% (740/746)
+   * - Module
+     - Bound into
+     - Reads
+   * - ``bd_cover_top``
+     - ``bd_l2``
+     - the ports, and the ``cfg``, ``trk_alloc``, ``wake``, ``rsp_wr`` and
+       ``lookup`` interfaces
+   * - ``bd_cover_log``
+     - ``bd_err_log``
+     - the reports at its ports, and ``push`` and ``pick_rec`` for what
+       enters the log
+   * - ``bd_cover_wbb``
+     - ``bd_wbb``
+     - ``free_vec`` and the ``rd`` interface
+   * - ``bd_cover_ecc``
+     - ``bd_data_array``
+     - the decoder results at its ports
+   * - ``bd_cover_fwd_window``
+     - ``bd_fwd_window``
+     - its ports, from which it keeps the oldest open sequence number
 
-One point is excluded (the ``default`` arm of ``bd_trk_entry``). No cover
-property or covergroup is declared yet, so the cover-point section is empty.
+The modules are listed in ``dv/bind/checkers.f`` for the top-level tests.
+``bd_cover_log``, ``bd_cover_wbb``, ``bd_cover_ecc`` and
+``bd_cover_fwd_window`` are also in the file lists of ``regs``, ``wbb``,
+``data_array`` and ``fwd``. A point of a module bound into several instances
+is hit when any instance hits it.
+
+A message from the fabric counts for ``bd_cover_top`` only when it is
+accepted, addressed to the cluster and carries a good CRC. A request is open
+from its acceptance on the REQ port to its last response beat, and a grant
+from there to its GrantAck.
+
+The hits of each point in each test come from ``verilator_coverage
+--filter-type user --report hier`` on that run's data. The tables below give
+up to three tests that hit each point, directed tests first.
+
+Corner cases of the requirements
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 44 14 14
+
+   * - Point
+     - Case
+     - Module
+     - Hit by
+   * - ``c_fwdgetx_dropped_line``
+     - NackSD answers a FwdGetX, so the cluster had dropped the line
+     - ``bd_cover_top``
+     - ``top_case_putm_before_forward``, ``top_faults``, ``top_fwd_dropped``
+       and 3 more
+   * - ``c_fwd_meets_putm``
+     - FwdGetS or FwdGetX arrives while the cluster's PutM of the line awaits
+       WbAck (also DR-17)
+     - ``bd_cover_top``
+     - ``top_faults``, ``top_fwd_wb_race``, ``top_reset_cache`` and 8 more
+   * - ``c_victim_pending_upgrade``
+     - A tracker SnpInv reaches a core that has an Upg offered or open for the
+       line while no other core and no forward wants it, so the line is
+       an inclusion victim
+     - ``bd_cover_top``
+     - ``top_faults``, ``top_wb_write_heavy``, ``top_randinit_mixed`` and 1
+       more
+   * - ``c_nack_all_cores``
+     - Nack for a line on which all eight cores have a request open (also
+       DR-05)
+     - ``bd_cover_top``
+     - ``top_nack8``
+   * - ``c_grant_no_entry``
+     - Data or GrantX reported with ``SYN_NO_ENTRY``
+     - ``bd_cover_log``
+     - ``top_faults``, ``top_grant_none``, ``regs``
+
+Design review
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 44 14 14
+
+   * - Point
+     - Case
+     - Module
+     - Hit by
+   * - ``c_srsp_after_wbdata``
+     - DR-01: a core's SnpAck or SnpAckData for a line whose WbData from that
+       core awaits WbAck
+     - ``bd_cover_top``
+     - ``top_faults``, ``top_reset_apb``, ``top_reset_cache`` and 6 more
+   * - ``c_fwd_before_unblock``
+     - DR-02: a forward for a line whose Data or GrantX has arrived and whose
+       Unblock has not left
+     - ``bd_cover_top``
+     - ``top_faults``
+   * - ``c_snoop_not_pending``
+     - DR-03: a snoop response reported with ``SYN_SNP_NOT_PENDING``
+     - ``bd_cover_log``
+     - ``regs``
+   * - ``c_cluster_reset_ack``
+     - DR-04: ClusterResetAck received
+     - ``bd_cover_top``
+     - ``top_case_dir_bypass``, ``top_case_model_reset_forward_target``,
+       ``top_case_model_reset_late_owner_store`` and 33 more
+   * - ``c_stale_epoch``
+     - DR-04: a message reported with ``SYN_STALE_EPOCH``
+     - ``bd_cover_log``
+     - ``top_case_model_reset_late_owner_store``,
+       ``top_case_model_reset_stale_request``, ``top_reset_cache`` and 2
+       more
+   * - ``c_nack_escalated``
+     - DR-05: Nack for an escalated request
+     - ``bd_cover_top``
+     - ``top_faults``, ``top_nack8``, ``top_review_b`` and 1 more
+   * - ``c_backoff_cap``
+     - DR-05: Nack of a request that is not escalated and whose next window,
+       ``BACKOFF_BASE`` shifted left by its attempt, reaches 256 cycles
+     - ``bd_cover_top``
+     - not hit
+   * - ``c_poison_putm``
+     - DR-06: PutM sent poisoned
+     - ``bd_cover_top``
+     - ``top_ecc``
+   * - ``c_poison_shwb``
+     - DR-06: ShWb sent poisoned
+     - ``bd_cover_top``
+     - ``top_ecc``
+   * - ``c_poison_data_out``
+     - DR-06: Data sent poisoned to a requester
+     - ``bd_cover_top``
+     - ``top_ecc``, ``top_reset_cache``, ``top_review_d``
+   * - ``c_req_while_grantack``
+     - DR-07: a core's request accepted for a line whose grant to another core
+       awaits its GrantAck
+     - ``bd_cover_top``
+     - ``top_case_dir_bypass``, ``top_faults``, ``top_reset_apb`` and 7 more
+   * - ``c_fwd_meets_eviction``
+     - DR-09: FwdGetS or FwdGetX for a line with a tracker snoop open and no
+       core request, a victim under eviction
+     - ``bd_cover_top``
+     - not hit
+   * - ``c_wbb_read_hit``
+     - DR-17: a forward served from the write-back buffer
+     - ``bd_cover_wbb``
+     - ``top_faults``, ``top_fwd_wb_race``, ``top_reset_apb`` and 10 more
+   * - ``c_req_held_for_reset_ack``
+     - DR-19: a core request offered after ClusterReset left and before its
+       ClusterResetAck
+     - ``bd_cover_top``
+     - ``top_review_c``
+   * - ``c_apb_reset_with_epoch``
+     - DR-21: ``apb_rst_n`` asserted while the epoch is not 0
+     - ``bd_cover_top``
+     - not hit
+   * - ``c_grantack_before_unblock``
+     - DR-22: a GrantAck for a line whose Unblock has not left, the fill still
+       in the bank
+     - ``bd_cover_top``
+     - ``top_case_dir_bypass``, ``top_case_model_reset_forward_target``,
+       ``top_case_model_reset_late_owner_store`` and 33 more
+   * - ``c_id_reuse_before_unblock``
+     - DR-23: a core offers a request with an ID whose previous line is granted
+       and acknowledged but not yet unblocked
+     - ``bd_cover_top``
+     - ``top_faults``, ``top_hit_throughput``, ``top_reset_apb`` and 9 more
+   * - ``c_lookup_locked_ways``
+     - DR-24: a bank lookup returns ways held by the tracker or the forward
+       handler
+     - ``bd_cover_top``
+     - ``top_case_dir_bypass``, ``top_case_model_reset_forward_target``,
+       ``top_case_model_reset_late_owner_store`` and 33 more
+   * - ``c_upg_sent_as_getx``
+     - DR-25: GetX sent for a line on which a core has an Upg open
+     - ``bd_cover_top``
+     - ``top_case_srsp_order``, ``top_faults``, ``top_reset_apb`` and 6 more
+   * - ``c_fwd_wake``
+     - DR-26: a waiting forward is woken
+     - ``bd_cover_top``
+     - ``top_faults``, ``top_nack8``, ``top_reset_apb`` and 9 more
+   * - ``c_inv_meets_putm``
+     - DR-28: Inv for a line whose PutM awaits WbAck
+     - ``bd_cover_top``
+     - ``top_wb_inv_buffer``, ``top_wb_write_heavy``
+   * - ``c_poison_data_in``
+     - DR-31: Data from the home arrives poisoned
+     - ``bd_cover_top``
+     - ``top_case_model_reset_forward_target``,
+       ``top_case_model_reset_late_owner_store``,
+       ``top_case_model_reset_stale_request`` and 4 more
+   * - ``c_wbb_read_miss``
+     - DR-32: a write-back buffer read misses, so the forward is offered again
+     - ``bd_cover_wbb``
+     - ``top_faults``, ``wbb``
+
+Resources
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 44 14 14
+
+   * - Point
+     - Case
+     - Module
+     - Hit by
+   * - ``c_trackers_all_busy``
+     - All 64 bits of ``trk_alloc.busy`` set
+     - ``bd_cover_top``
+     - not hit
+   * - ``c_rac_all_busy``
+     - 64 RAC entries each with a request sent and no Unblock yet
+     - ``bd_cover_top``
+     - not hit
+   * - ``c_rsp_lines_full``
+     - Egress refuses a response line reservation, since the core's four lines
+       are taken
+     - ``bd_cover_top``
+     - ``top_faults``, ``top_hit_throughput``, ``top_reset_apb`` and 6 more
+   * - ``c_wbb_full``
+     - All 16 write-back buffer entries in use
+     - ``bd_cover_wbb``
+     - ``top_wb_full_buffer``, ``wbb``
+   * - ``c_fwd_window_far_edge``
+     - A forward accepted 127 numbers past the oldest open one
+     - ``bd_cover_fwd_window``
+     - ``fwd``
+
+Error log
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 44 14 14
+
+   * - Point
+     - Case
+     - Module
+     - Hit by
+   * - ``c_log_integrity``
+     - An integrity error enters the log
+     - ``bd_cover_log``
+     - ``top_faults``, ``regs``
+   * - ``c_log_format``
+     - A format error enters the log
+     - ``bd_cover_log``
+     - ``regs``
+   * - ``c_log_stale``
+     - A stale message enters the log
+     - ``bd_cover_log``
+     - ``top_case_model_reset_late_owner_store``,
+       ``top_case_model_reset_stale_request``, ``top_faults`` and 3 more
+   * - ``c_log_replay``
+     - A replayed message enters the log
+     - ``bd_cover_log``
+     - ``top_case_replayed_forward``, ``top_faults``, ``regs``
+   * - ``c_log_protocol``
+     - A protocol error enters the log
+     - ``bd_cover_log``
+     - ``top_faults``, ``top_grant_none``, ``regs``
+   * - ``c_log_core``
+     - A core error enters the log
+     - ``bd_cover_log``
+     - ``regs``
+   * - ``c_log_ecc_corrected``
+     - A corrected ECC error enters the log
+     - ``bd_cover_log``
+     - ``top_ecc``, ``regs``
+   * - ``c_log_ecc_uncorrected``
+     - An uncorrected ECC error enters the log
+     - ``bd_cover_log``
+     - ``top_ecc``, ``regs``
+   * - ``c_grantack_none``
+     - A GrantAck reported with ``SYN_GRANTACK_NONE``
+     - ``bd_cover_log``
+     - ``regs``
+
+ECC
+~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 44 14 14
+
+   * - Point
+     - Case
+     - Module
+     - Hit by
+   * - ``c_ecc_single_beat0``
+     - A single error in beat 0 of a line read
+     - ``bd_cover_ecc``
+     - ``data_array``, ``top_ecc``
+   * - ``c_ecc_single_beat1``
+     - A single error in beat 1
+     - ``bd_cover_ecc``
+     - ``data_array``
+   * - ``c_ecc_double_beat0``
+     - A double error in beat 0
+     - ``bd_cover_ecc``
+     - ``data_array``, ``top_ecc``
+   * - ``c_ecc_double_beat1``
+     - A double error in beat 1
+     - ``bd_cover_ecc``
+     - ``data_array``
+
+Resets
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 44 14 14
+
+   * - Point
+     - Case
+     - Module
+     - Hit by
+   * - ``c_cache_reset_request``
+     - ``rst_n`` asserted with a core request open
+     - ``bd_cover_top``
+     - ``top_case_model_reset_late_owner_store``,
+       ``top_case_model_reset_stale_request``, ``top_reset_cache`` and 1
+       more
+   * - ``c_cache_reset_home``
+     - ``rst_n`` asserted with a request at the home
+     - ``bd_cover_top``
+     - ``top_case_model_reset_late_owner_store``,
+       ``top_case_model_reset_stale_request``, ``top_reset_cache`` and 1
+       more
+   * - ``c_cache_reset_unblock``
+     - ``rst_n`` asserted with a grant not yet unblocked
+     - ``bd_cover_top``
+     - ``top_reset_cache``
+   * - ``c_cache_reset_snoop``
+     - ``rst_n`` asserted with a core snoop open
+     - ``bd_cover_top``
+     - ``top_reset_cache``
+   * - ``c_cache_reset_forward``
+     - ``rst_n`` asserted with a forward not yet answered
+     - ``bd_cover_top``
+     - ``top_reset_cache``
+   * - ``c_cache_reset_writeback``
+     - ``rst_n`` asserted with a write-back awaiting WbAck
+     - ``bd_cover_top``
+     - ``top_reset_cache``
+   * - ``c_apb_reset_request``
+     - ``apb_rst_n`` asserted with a core request open
+     - ``bd_cover_top``
+     - ``top_reset_apb``, ``top_review_e``
+   * - ``c_apb_reset_home``
+     - ``apb_rst_n`` asserted with a request at the home
+     - ``bd_cover_top``
+     - ``top_reset_apb``, ``top_review_e``
+   * - ``c_apb_reset_unblock``
+     - ``apb_rst_n`` asserted with a grant not yet unblocked
+     - ``bd_cover_top``
+     - not hit
+   * - ``c_apb_reset_snoop``
+     - ``apb_rst_n`` asserted with a core snoop open
+     - ``bd_cover_top``
+     - ``top_review_e``
+   * - ``c_apb_reset_forward``
+     - ``apb_rst_n`` asserted with a forward not yet answered
+     - ``bd_cover_top``
+     - ``top_reset_apb``, ``top_review_e``
+   * - ``c_apb_reset_writeback``
+     - ``apb_rst_n`` asserted with a write-back awaiting WbAck
+     - ``bd_cover_top``
+     - ``top_review_e``
+   * - ``c_power_reset_request``
+     - ``por_n`` asserted with a core request open
+     - ``bd_cover_top``
+     - not hit
+   * - ``c_power_reset_home``
+     - ``por_n`` asserted with a request at the home
+     - ``bd_cover_top``
+     - not hit
+   * - ``c_power_reset_unblock``
+     - ``por_n`` asserted with a grant not yet unblocked
+     - ``bd_cover_top``
+     - not hit
+   * - ``c_power_reset_snoop``
+     - ``por_n`` asserted with a core snoop open
+     - ``bd_cover_top``
+     - not hit
+   * - ``c_power_reset_forward``
+     - ``por_n`` asserted with a forward not yet answered
+     - ``bd_cover_top``
+     - not hit
+   * - ``c_power_reset_writeback``
+     - ``por_n`` asserted with a write-back awaiting WbAck
+     - ``bd_cover_top``
+     - not hit
+
+Review cases without a point
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Some serious cases of ``design_review.rst`` cannot be shown at the cluster's
+ports or in its units.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 58 30
+
+   * - Case
+     - Reason
+     - Covered by
+   * - DR-08, DR-18, DR-30
+     - The case is an order of messages at the home, which only the home
+       model sees.
+     - home model rules 2, 4 and 8, ``top_random_mixed``, ``top_review_b``,
+       ``top_review_putm_race``
+   * - DR-10, DR-11
+     - The case is a throughput figure.
+     - ``top_remote_bw``, ``top_hit_throughput``
+   * - DR-15
+     - The case exists in the reduced build, which is built without the
+       bound cover modules.
+     - ``top_reduced_smoke``
+   * - DR-20, DR-29
+     - A cache reset in each phase of a transaction is a point of the resets
+       table (``c_cache_reset_forward`` for DR-29).
+     - ``top_reset_cache``, ``top_review_d``
+
+Points not hit
+--------------
+
+A point that no test reaches yet is listed here with the reason, and
+``make coverage`` then accepts it. Each is a gap of the test plan, listed in
+``known_issues.rst`` as well.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Point
+     - Reason
+   * - ``c_trackers_all_busy``
+     - Only ``top_remote_bw`` keeps 64 misses in flight, and it is marked
+       ``known``, so its run is left out of the merge.
+   * - ``c_rac_all_busy``
+     - The same as ``c_trackers_all_busy``.
+   * - ``c_backoff_cap``
+     - The top-level tests keep ``ESC_THRESHOLD`` at 4, so a request
+       escalates before its window reaches the cap. ``top_reset_apb`` sets a
+       base of 48 and a threshold of 6, but no request there is Nacked four
+       times. The ``rac`` unit test checks the capped window, but its build
+       has no ``bd_cover_top``.
+   * - ``c_fwd_meets_eviction``
+     - No test sends a forward for a line in the few cycles in which the
+       snoops of its eviction are open.
+   * - ``c_apb_reset_with_epoch``
+     - ``top_review_e`` and ``top_reset_apb`` reset the registers while the
+       epoch is still 0, and no test resets them after a cache reset.
+   * - ``c_apb_reset_unblock``
+     - The register resets of ``top_review_e`` and ``top_reset_apb`` never
+       fall between a grant and its Unblock.
+   * - ``c_power_reset_request``
+     - Every test asserts ``por_n`` only at power-on, before any traffic.
+   * - ``c_power_reset_home``
+     - The same as ``c_power_reset_request``.
+   * - ``c_power_reset_unblock``
+     - The same as ``c_power_reset_request``.
+   * - ``c_power_reset_snoop``
+     - The same as ``c_power_reset_request``.
+   * - ``c_power_reset_forward``
+     - The same as ``c_power_reset_request``.
+   * - ``c_power_reset_writeback``
+     - The same as ``c_power_reset_request``.
+
+Note that ``c_victim_pending_upgrade`` is hit by random tests, not by
+``top_victim_upg``, whose upgrades reach the tracker before their lines are
+chosen as victims. ``c_log_format``, ``c_log_core``, ``c_snoop_not_pending``
+and ``c_grantack_none`` are hit only by the synthetic reports of ``regs``.
+
+Results
+-------
+
+The figures below were measured with ``make coverage`` with 2 jobs on a
+machine shared with other work. The merge holds every run of the test list
+except ``top_remote_bw``, a known issue.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Measured
+   * - lines (``lcov --summary``)
+     - 99.8% (2,175 of 2,180)
+   * - branches (``lcov --summary``)
+     - 98.4% (7,865 of 7,993)
+   * - cover points hit
+     - 52 of 64, the other 12 listed under `Points not hit`_
+
+The branch count of lcov is larger than the number of decisions because
+``verilator_coverage --write-info`` writes each point of a line that holds
+several points as a branch, once for each instance of its module. The lines
+below 100% are in ``bd_reset_ctl`` (96.7%) and ``bd_trk_entry`` (97.5%), and
+the lowest branch figures are those of ``bd_trk_srsp`` (89.7%) and
+``bd_core_ingress`` (90.9%). ``build/coverage/annotate/`` shows each of them.
 
 Most of the time goes into the C++ compile of the two top-level models (about
-116 MB of C++ each) and of the ``tracker`` unit test (78 MB). The runs
-themselves take under 4 minutes in all. On a machine shared with other work,
-a clean run took 31 minutes and 50 CPU minutes, and a run after a change to
-the testbench, which reused the unit models, took 18 minutes.
-``COVERAGE_JOBS`` can be raised where more cores are free.
+127 MB of C++ each) and of the ``tracker`` unit test. A clean run took 67
+minutes, of which the runs themselves took about 13. A second run after changes to the
+cover modules recompiled only the changed part of each model and took 22
+minutes. ``COVERAGE_JOBS`` can be raised where
+more cores are free.

@@ -102,8 +102,21 @@ Verification gaps
        Verilator.
      - Coverage therefore builds it once and runs every test from the same
        binary.
-   * - The testbench declares no cover points.
-     - Coverage is measured on lines and branches only.
+   * - No passing test keeps all 64 trackers and RAC entries busy, or backs
+       off at the 256-cycle cap at the top level (``make coverage``).
+     - Only ``top_remote_bw``, marked ``known``, keeps 64 misses in flight.
+       The top-level tests escalate before the cap, and only the ``rac``
+       unit test reaches it.
+   * - No test resets the registers after a cache reset, or asserts
+       ``por_n`` during traffic (``make coverage``).
+     - The epoch is still 0 at every register reset of ``top_review_e`` and
+       ``top_reset_apb``, so a register reset that cleared the epoch would
+       not be seen.
+   * - Some cases are reached only by random tests or by synthetic reports
+       (``make coverage``).
+     - ``top_victim_upg`` never has an upgrade open when its line is chosen
+       as a victim. No top-level test sends a forward while the snoops of an
+       eviction are open, or logs a format or core error.
    * - The core egress reservation has no formal proof.
      - Its proof did not finish within 15 minutes at full size and was left
        out of ``make formal``.

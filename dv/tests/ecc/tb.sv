@@ -1,5 +1,6 @@
 module tb;
   import bd_pkg::*;
+  import bd_unit_pkg::*;
 
   localparam int RANDOM_WORDS = 2000;
   localparam int PAIR_WORDS = 8;
@@ -14,7 +15,6 @@ module tb;
   logic [ECC_W-1:0] dec_syndrome;
 
   logic [ECC_W-1:0] column[CODEWORD_W];
-  int errors;
   int checks;
 
   bd_secded_enc u_enc (
@@ -60,11 +60,6 @@ module tb;
   function automatic logic [WORD_W-1:0] random_word();
     return {$urandom(), $urandom()};
   endfunction
-
-  task automatic fail(input string what);
-    errors++;
-    if (errors <= 10) $display("FAIL: %s", what);
-  endtask
 
   task automatic check_encode(input logic [WORD_W-1:0] data);
     enc_data = data;
@@ -119,7 +114,6 @@ module tb;
   endtask
 
   initial begin
-    errors = 0;
     checks = 0;
     build_columns();
 
@@ -160,13 +154,7 @@ module tb;
       check_decode(random_word(), a, b);
     end
 
-    if (errors == 0) begin
-      $display("PASS: ecc, %0d checks", checks);
-      $finish;
-    end else begin
-      $display("FAIL: ecc, %0d of %0d checks failed", errors, checks);
-      $fatal(1, "ecc test failed");
-    end
+    finish("ecc", $sformatf("%0d checks", checks));
   end
 
 endmodule

@@ -18,4 +18,5 @@ dv/models/fakeram7_64x256.sv
 dv/bind/bd_ram_bind.sv
 dv/bind/bd_data_array_bind.sv
 dv/bind/bd_cover_ecc.sv
+dv/tests/common/bd_unit_pkg.sv
 dv/tests/data_array/tb.sv

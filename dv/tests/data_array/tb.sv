@@ -1,5 +1,6 @@
 module tb;
   import bd_pkg::*;
+  import bd_unit_pkg::*;
 
   // storage layout of the full build: 4,096 rows of 582 bits on two rows of 2048x39
   localparam int ROW_W = LINE_ECC_W + 2 * 3;
@@ -31,7 +32,6 @@ module tb;
   line_t model_data[int];
   logic [BEATS-1:0] model_poison[int];
   logic [LINE_INDEX_W-1:0] pool[POOL];
-  int errors;
   int reads_checked;
 
   // backdoor bit flip into the macro models
@@ -81,11 +81,6 @@ module tb;
     for (int b = 0; b < LINE_W; b += 32) value = LINE_W'({value, $urandom()});
     return value;
   endfunction
-
-  task automatic fail(input string what);
-    errors++;
-    if (errors <= 10) $display("FAIL: %0t %s", $time, what);
-  endtask
 
   task automatic flip_stored(input int index, input int bit_index);
     flip_index = index;
@@ -162,7 +157,6 @@ module tb;
   endtask
 
   initial begin
-    errors = 0;
     reads_checked = 0;
     flip_count = 0;
     rst_n = 1'b0;
@@ -284,13 +278,8 @@ module tb;
     read_expect(int'(pool[30]), '0, '0);
 
     idle();
-    if (errors == 0 && reads_checked > RANDOM_OPS / 4) begin
-      $display("PASS: data_array, %0d reads checked", reads_checked);
-      $finish;
-    end else begin
-      $display("FAIL: data_array, %0d errors in %0d reads", errors, reads_checked);
-      $fatal(1, "data_array test failed");
-    end
+    if (reads_checked <= RANDOM_OPS / 4) fail($sformatf("only %0d reads checked", reads_checked));
+    finish("data_array", $sformatf("%0d reads checked", reads_checked));
   end
 
 endmodule

@@ -13,4 +13,5 @@ rtl/regs/bd_reset_ctl.sv
 rtl/regs/bd_reset_ctl_chk.sv
 dv/bind/bd_regs_bind.sv
 dv/tests/formal_sva_regs/bd_err_log_sva.sv
+dv/tests/common/bd_unit_pkg.sv
 dv/tests/regs/tb.sv

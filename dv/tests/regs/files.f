@@ -13,4 +13,5 @@ rtl/regs/bd_reset_ctl.sv
 rtl/regs/bd_reset_ctl_chk.sv
 dv/bind/bd_regs_bind.sv
 dv/bind/bd_cover_log.sv
+dv/tests/common/bd_unit_pkg.sv
 dv/tests/regs/tb.sv

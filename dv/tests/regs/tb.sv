@@ -3,6 +3,7 @@
 // verilator lint_off WIDTHTRUNC
 module tb;
   import bd_pkg::*;
+  import bd_unit_pkg::*;
 
   import "DPI-C" function int hdr_num_regs();
   import "DPI-C" function int hdr_reg(
@@ -84,16 +85,9 @@ module tb;
   assign err_valid = {stim_valid, reset_err.valid};
   assign err_rec   = {stim_rec, reset_err.rec};
 
-  initial clk = 1'b0;
-  always #5 clk = !clk;
+  initial run_clock(clk);
 
-  int errors;
   int checks;
-
-  task automatic fail(input string what);
-    errors++;
-    if (errors <= 20) $display("FAIL: %0t %s", $time, what);
-  endtask
 
   task automatic expect_equal(input string what, input longint got, input longint want);
     checks++;
@@ -446,7 +440,6 @@ module tb;
     epoch_t epoch_before;
     int cycles;
 
-    errors = 0;
     checks = 0;
     reports_seen = 0;
     stim_on = 1'b0;
@@ -755,13 +748,8 @@ module tb;
     open_after_ack(2'd0);
     drain_log();
 
-    if (errors == 0 && reports_seen > 1000) begin
-      $display("PASS: regs, %0d checks, %0d reports", checks, reports_seen);
-      $finish;
-    end else begin
-      $display("FAIL: regs, %0d errors in %0d checks", errors, checks);
-      $fatal(1, "regs test failed");
-    end
+    if (reports_seen <= 1000) fail($sformatf("only %0d reports", reports_seen));
+    finish("regs", $sformatf("%0d checks, %0d reports", checks, reports_seen));
   end
 
 endmodule

@@ -14,4 +14,5 @@ rtl/common/bd_rr_arb.sv
 rtl/wbb/bd_wbb.sv
 rtl/wbb/bd_wbb_chk.sv
 dv/bind/bd_cover_wbb.sv
+dv/tests/common/bd_unit_pkg.sv
 dv/tests/wbb/tb.sv

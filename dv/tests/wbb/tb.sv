@@ -1,15 +1,16 @@
 module tb;
   import bd_pkg::*;
+  import bd_unit_pkg::*;
 
   localparam cluster_t CLUSTER = 3'd5;
   localparam epoch_t EPOCH = 2'd1;
   localparam int TIMEOUT = 200000;
 
-  logic clk = 1'b0;
+  logic clk;
   logic rst_n;
   int   cyc = 0;
 
-  always #5 clk = ~clk;
+  initial run_clock(clk);
 
   always @(posedge clk) cyc <= cyc + 1;
 
@@ -34,18 +35,6 @@ module tb;
       .wake(wake),
       .err(err)
   );
-
-  int errors = 0;
-
-  task automatic fail(input string msg);
-    $error("[%0d] %s", cyc, msg);
-    errors++;
-    if (errors > 20) $fatal(1, "too many errors");
-  endtask
-
-  function automatic int urand(input int lo, input int hi);
-    urand = lo + int'($urandom % (hi - lo + 1));
-  endfunction
 
   function automatic line_t rand_line();
     line_t l;
@@ -677,9 +666,7 @@ module tb;
       fail($sformatf("forward reads: %0d hits and %0d misses", hit_count, miss_count));
     $display("claims %0d, PutM %0d, retired %0d, forward reads %0d (%0d hits), errors reported %0d",
              gnt_count, putm_count, retire_count, read_count, hit_count, err_count);
-    if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
-    $display("PASS");
-    $finish;
+    finish("wbb");
   end
 
   initial begin

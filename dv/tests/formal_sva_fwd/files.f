@@ -19,4 +19,5 @@ rtl/fwd/bd_fwd_window.sv
 rtl/fwd/bd_fwd.sv
 rtl/fwd/bd_fwd_chk.sv
 dv/tests/formal_sva_fwd/bd_fwd_window_sva.sv
+dv/tests/common/bd_unit_pkg.sv
 dv/tests/fwd/tb.sv

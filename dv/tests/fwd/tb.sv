@@ -1,15 +1,16 @@
 module tb;
   import bd_pkg::*;
+  import bd_unit_pkg::*;
 
   localparam cluster_t CLUSTER = 3'd6;
   localparam epoch_t EPOCH = 2'd3;
   localparam int TIMEOUT = 300000;
 
-  logic clk = 1'b0;
+  logic clk;
   logic rst_n;
   int   cyc = 0;
 
-  always #5 clk = ~clk;
+  initial run_clock(clk);
 
   always @(posedge clk) cyc <= cyc + 1;
 
@@ -44,18 +45,6 @@ module tb;
       .lookup(lookup),
       .err(err)
   );
-
-  int errors = 0;
-
-  task automatic fail(input string msg);
-    $error("[%0d] %s", cyc, msg);
-    errors++;
-    if (errors > 20) $fatal(1, "too many errors");
-  endtask
-
-  function automatic int urand(input int lo, input int hi);
-    urand = lo + int'($urandom % (hi - lo + 1));
-  endfunction
 
   function automatic line_t rand_line();
     line_t l;
@@ -981,9 +970,7 @@ module tb;
              fwd_sent, pass_count, snoop_count, answers, recall_hits, err_count);
     $display("buffer reads: %0d hits, %0d misses (%0d lines gone, %0d found again)", wbb_hits,
              wbb_misses, wbb_gone, wbb_refound);
-    if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
-    $display("PASS");
-    $finish;
+    finish("fwd");
   end
 
   initial begin

@@ -14,4 +14,5 @@ rtl/common/bd_rr_arb.sv
 rtl/rac/bd_rac_backoff.sv
 rtl/rac/bd_rac.sv
 rtl/rac/bd_rac_chk.sv
+dv/tests/common/bd_unit_pkg.sv
 dv/tests/rac/tb.sv

@@ -1,5 +1,6 @@
 module tb;
   import bd_pkg::*;
+  import bd_unit_pkg::*;
 
   localparam cluster_t CLUSTER = 3'd3;
   localparam epoch_t EPOCH = 2'd2;
@@ -7,11 +8,11 @@ module tb;
   localparam int TIMEOUT = 400000;
   localparam int RANDOM_PER_WORKER = 50;
 
-  logic clk = 1'b0;
+  logic clk;
   logic rst_n;
   int   cyc = 0;
 
-  always #5 clk = ~clk;
+  initial run_clock(clk);
 
   always @(posedge clk) cyc <= cyc + 1;
 
@@ -40,18 +41,6 @@ module tb;
       .wake(wake),
       .err(err)
   );
-
-  int errors = 0;
-
-  task automatic fail(input string msg);
-    $error("[%0d] %s", cyc, msg);
-    errors++;
-    if (errors > 20) $fatal(1, "too many errors");
-  endtask
-
-  function automatic int urand(input int lo, input int hi);
-    urand = lo + int'($urandom % (hi - lo + 1));
-  endfunction
 
   function automatic line_t rand_line();
     line_t l;
@@ -1066,9 +1055,7 @@ module tb;
 
     $display("transactions %0d, requests %0d, responses %0d, errors reported %0d", txn_done,
              req_count, rsp_count, err_count);
-    if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
-    $display("PASS");
-    $finish;
+    finish("rac");
   end
 
   initial begin

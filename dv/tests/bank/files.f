@@ -33,4 +33,5 @@ rtl/bank/bd_bank.sv
 rtl/bank/bd_bank_chk.sv
 dv/bind/bd_bank_bind.sv
 dv/tests/bank/bank_ref_pkg.sv
+dv/tests/common/bd_unit_pkg.sv
 dv/tests/bank/tb.sv

@@ -1,5 +1,6 @@
 module tb;
   import bd_pkg::*;
+  import bd_unit_pkg::*;
   import bank_ref_pkg::*;
 
   localparam bank_t BANK = 2'd0;
@@ -16,7 +17,6 @@ module tb;
   logic clk;
   logic rst_n;
   int   cycle;
-  int   errors;
 
   bd_init_if init_if ();
   bd_cfg_if cfg_if ();
@@ -54,8 +54,7 @@ module tb;
       .err(err_if.src)
   );
 
-  initial clk = 1'b0;
-  always #5 clk = !clk;
+  initial run_clock(clk);
 
   // ------------------------------------------------------------------
   // reference model and bookkeeping
@@ -228,12 +227,6 @@ module tb;
 
   // ------------------------------------------------------------------
   // checks
-  task automatic fail(string msg);
-    errors++;
-    $error("[%0d] %s", cycle, msg);
-    if (errors > 10) $fatal(1, "too many errors");
-  endtask
-
   function automatic string kind_name(evt_kind_e k);
     return k.name();
   endfunction
@@ -1479,7 +1472,6 @@ module tb;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     model = new(BANK);
-    errors = 0;
     cycle = 0;
     pool_used = 0;
     reactions_on = 0;
@@ -1555,9 +1547,7 @@ module tb;
              fwdr_count[FWDR_DATA], fwdr_count[FWDR_WBB], fwdr_count[FWDR_ILLEGAL]);
     $display("response lines %0d, cancels %0d, hold cycles %0d", rsp_count, cancel_count,
              hold_cycles);
-    if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
-    $display("PASS");
-    $finish;
+    finish("bank");
   end
 
   initial begin

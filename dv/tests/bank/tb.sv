@@ -1,5 +1,6 @@
 module tb;
   import bd_pkg::*;
+  import bd_unit_pkg::*;
   import bank_ref_pkg::*;
 
   localparam bank_t BANK = 2'd0;
@@ -16,7 +17,6 @@ module tb;
   logic clk;
   logic rst_n;
   int   cycle;
-  int   errors;
 
   bd_init_if init_if ();
   bd_cfg_if cfg_if ();
@@ -54,8 +54,7 @@ module tb;
       .err(err_if.src)
   );
 
-  initial clk = 1'b0;
-  always #5 clk = !clk;
+  initial run_clock(clk);
 
   // ------------------------------------------------------------------
   // reference model and bookkeeping
@@ -231,12 +230,6 @@ module tb;
 
   // ------------------------------------------------------------------
   // checks
-  task automatic fail(string msg);
-    errors++;
-    $error("[%0d] %s", cycle, msg);
-    if (errors > 10) $fatal(1, "too many errors");
-  endtask
-
   function automatic string kind_name(evt_kind_e k);
     return k.name();
   endfunction
@@ -1623,7 +1616,6 @@ module tb;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     model = new(BANK);
-    errors = 0;
     cycle = 0;
     pool_used = 0;
     reactions_on = 0;
@@ -1714,9 +1706,7 @@ module tb;
     if (slot_state[c][k] == 1) fail($sformatf("slot %0d of core %0d still reserved", k, c));
     $display("response lines %0d, cancels %0d, retries for a slot %0d, hold cycles %0d",
              rsp_count, cancel_count, slot_retries, hold_cycles);
-    if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
-    $display("PASS");
-    $finish;
+    finish("bank");
   end
 
   initial begin

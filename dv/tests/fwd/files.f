@@ -24,4 +24,6 @@ rtl/fwd/bd_fwd_recall.sv
 rtl/fwd/bd_fwd_answer.sv
 rtl/fwd/bd_fwd.sv
 rtl/fwd/bd_fwd_chk.sv
+dv/bind/bd_cover_fwd_window.sv
+dv/tests/common/bd_unit_pkg.sv
 dv/tests/fwd/tb.sv

@@ -123,7 +123,7 @@ def main():
         return picked
     picked = spread(control, count // 2) + spread(data, count - count // 2)
     fields = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
-    start = len(existing)
+    start = max((int(row["id"][1:]) for row in existing), default=0)
     with open(TABLE, "w", newline="") as handle:
         writer = csv.DictWriter(handle, fieldnames=fields)
         writer.writeheader()

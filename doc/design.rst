@@ -52,7 +52,7 @@ Units and files
      - Module
      - Role
    * - core ingress
-     - ``bd_core_ingress``
+     - ``bd_core_ingress``, ``bd_core_srsp`` (one a core)
      - per-core request queues per bank, request checks, bank hash, SRSP
        queues and beat assembly, in-order retirement of each core's SRSP
    * - core egress
@@ -62,7 +62,9 @@ Units and files
      - ``bd_bank``, ``bd_bank_front``, ``bd_bank_back``
      - P0 to P4, tag SRAM, directory register file, pseudo-LRU, data array
    * - tracker
-     - ``bd_tracker``
+     - ``bd_tracker`` with ``bd_trk_entry``, ``bd_trk_lookup``,
+       ``bd_trk_release``, ``bd_trk_snoop``, ``bd_trk_srsp``,
+       ``bd_trk_pass``, ``bd_trk_age`` and ``bd_trk_oldest``
      - 64 entries, line locks, wait lists, snoop collection, GrantAck
    * - remote access cache
      - ``bd_rac`` with ``bd_rac_req``, ``bd_rac_check``, ``bd_rac_fill``
@@ -73,7 +75,8 @@ Units and files
      - ``bd_wbb``
      - dirty victims from PutM to WbAck, serves forwards
    * - forward handler
-     - ``bd_fwd``
+     - ``bd_fwd`` with ``bd_fwd_intake``, ``bd_fwd_recall``,
+       ``bd_fwd_answer`` and ``bd_fwd_window``
      - FwdGetS, FwdGetX and Inv, sequence window, recalls, answers
    * - fabric in, fabric out
      - ``bd_fab_in``, ``bd_fab_out``

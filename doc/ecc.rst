@@ -303,8 +303,9 @@ Verification
      - Both wrappers against a behavioral array at flop size and at every
        tiling, and the old-word rule of the 1R1W wrapper.
    * - ``data_array``
-     - Random line traffic, injected single and double errors, stored
-       single and double errors in every word, outvoted poison copies, and
-       a read in the first cycle after a cache reset.
+     - Random line traffic, injected single and double errors (including
+       a write held through the arming pulse), stored single and double
+       errors in every word, outvoted poison copies, and a read in the first
+       cycle after a cache reset.
    * - ``data_array_reduced``
      - The same test on the reduced build's tiling.

@@ -155,13 +155,36 @@ module tb;
     end
   endtask
 
+  // the request is dropped while arming, because a write still held from the
+  // last task would be repeated and take the injection
   task automatic arm_inject(input logic [1:0] bits);
     @(negedge clk);
+    req_valid = 1'b0;
+    req_write = 1'b0;
     cfg.ecc_inject_valid = 1'b1;
-    cfg.ecc_inject_bits  = bits;
+    cfg.ecc_inject_bits = bits;
     @(negedge clk);
     cfg.ecc_inject_valid = 1'b0;
     cfg.ecc_inject_bits  = '0;
+  endtask
+
+  // a clean write issued in the cycle of the arming pulse and held for cycles
+  task automatic arm_while_writing(input int index, input logic [1:0] bits, input int cycles);
+    @(negedge clk);
+    cfg.ecc_inject_valid = 1'b1;
+    cfg.ecc_inject_bits = bits;
+    req_valid = 1'b1;
+    req_write = 1'b1;
+    req_index = LINE_INDEX_W'(index);
+    req_data = random_line();
+    req_poison = '0;
+    model_data[index] = req_data;
+    model_poison[index] = '0;
+    @(negedge clk);
+    cfg.ecc_inject_valid = 1'b0;
+    cfg.ecc_inject_bits  = '0;
+    repeat (cycles - 1) @(negedge clk);
+    req_valid = 1'b0;
   endtask
 
   initial begin
@@ -178,12 +201,19 @@ module tb;
     repeat (3) @(negedge clk);
     rst_n   = 1'b1;
 
-    // ends, tile boundary and random lines
+    // ends, tile boundary and distinct random lines
     pool[0] = '0;
     pool[1] = LINE_INDEX_W'(NUM_LINES - 1);
     pool[2] = LINE_INDEX_W'(TILE_DEPTH - 1);
     pool[3] = LINE_INDEX_W'(TILE_DEPTH % NUM_LINES);
-    for (int p = 4; p < POOL; p++) pool[p] = LINE_INDEX_W'($urandom_range(NUM_LINES - 1));
+    for (int p = 4; p < POOL; p++) begin
+      logic taken;
+      do begin
+        pool[p] = LINE_INDEX_W'($urandom_range(NUM_LINES - 1));
+        taken   = 1'b0;
+        for (int q = 0; q < p; q++) if (pool[q] == pool[p]) taken = 1'b1;
+      end while (taken);
+    end
     for (int p = 0; p < POOL; p++) write_line(int'(pool[p]), random_line(), BEATS'($urandom()));
 
     // random traffic, back to back
@@ -199,7 +229,8 @@ module tb;
       endcase
     end
 
-    // injected single flips in word 0
+    // injected single flips in word 0, armed right after a write
+    write_line(int'(pool[4]), random_line(), 2'b00);
     arm_inject(2'b01);
     write_line(int'(pool[5]), random_line(), 2'b00);
     write_line(int'(pool[6]), random_line(), 2'b00);
@@ -217,22 +248,15 @@ module tb;
     read_expect(int'(pool[8]), 8'h00, 8'h01);
 
     // arming and writing in one cycle: the write is clean and the next one flips
-    @(negedge clk);
-    cfg.ecc_inject_valid = 1'b1;
-    cfg.ecc_inject_bits = 2'b01;
-    req_valid = 1'b1;
-    req_write = 1'b1;
-    req_index = pool[9];
-    req_data = random_line();
-    req_poison = '0;
-    model_data[int'(pool[9])] = req_data;
-    model_poison[int'(pool[9])] = '0;
-    @(negedge clk);
-    cfg.ecc_inject_valid = 1'b0;
-    req_valid = 1'b0;
+    arm_while_writing(int'(pool[9]), 2'b01, 1);
     write_line(int'(pool[10]), random_line(), 2'b00);
     read_expect(int'(pool[9]), 8'h00, 8'h00);
     read_expect(int'(pool[10]), 8'h01, 8'h00);
+    read_expect(int'(pool[4]), 8'h00, 8'h00);
+
+    // a write held through the pulse and the next cycle is flipped the second time
+    arm_while_writing(int'(pool[31]), 2'b10, 2);
+    read_expect(int'(pool[31]), 8'h01, 8'h00);
 
     // stored flips in every word, singles and doubles
     for (int w = 0; w < WORDS_PER_LINE; w++) begin

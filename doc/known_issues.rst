@@ -113,9 +113,3 @@ Verification gaps
      - ``top_victim_upg`` never has an upgrade open when its line is chosen
        as a victim. No top-level test sends a forward while the snoops of an
        eviction are open, or logs a format or core error.
-   * - ``data_array`` fails on another random stream of seed 1.
-     - With its clock started from ``bd_unit_pkg``, which changes the order
-       of the random streams, the read of line 3829 at 45,060 reports no
-       corrected word where the reference expects one in word 0. Seeds 2 to
-       6 pass either way. The test keeps its own clock until the cause is
-       found.

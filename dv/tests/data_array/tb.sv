@@ -76,8 +76,7 @@ module tb;
     end
   end
 
-  initial clk = 1'b0;
-  always #5 clk = !clk;
+  initial run_clock(clk);
 
   assign cfg.cluster_id = '0;
   assign cfg.epoch = '0;

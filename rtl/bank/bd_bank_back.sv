@@ -35,7 +35,10 @@ module bd_bank_back
   dir_entry_t dec_dir_entry;
   logic dec_lru_touch;
   way_t dec_lru_way;
+  // verilator lint_off UNUSEDSIGNAL
+  // a fill's tag write is known from the pass kind before the decode
   logic dec_tag_we;
+  // verilator lint_on UNUSEDSIGNAL
   logic dec_data_en;
   logic dec_data_we;
   way_t dec_data_way;
@@ -52,9 +55,6 @@ module bd_bank_back
   dir_set_t p2_dir_next;
   logic p2_tag_wr;
   tag_set_t p2_tags_next;
-  logic tag_wr_q;
-  set_t tag_wr_set_q;
-  tag_set_t tag_wr_tags_q;
   logic p2_data_wr;
   logic [POISON_SLOTS-1:0] poison_valid_q;
   line_addr_t [POISON_SLOTS-1:0] poison_addr_q;
@@ -194,34 +194,20 @@ module bd_bank_back
   assign pipe.dir_wr = p2_dir_wr;
   assign pipe.dir_next = p2_dir_next;
 
-  // tag write goes out in the next read slot
-  assign p2_tag_wr = p2_act && dec_tag_we;
+  // Only a fill writes tags. It does so in its own P2 cycle from the P2
+  // registers, so the closed P0 slot does not wait for the decode.
+  assign p2_tag_wr = pipe.p2_valid && (pipe.p2_pass.kind == PASS_FILL);
 
   always_comb begin
     p2_tags_next = pipe.p2_tags;
     p2_tags_next[pipe.p2_pass.way] = addr_tag(pipe.p2_pass.addr);
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      tag_wr_q <= 1'b0;
-    end else begin
-      tag_wr_q <= p2_tag_wr;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (p2_tag_wr) begin
-      tag_wr_set_q  <= p2_set;
-      tag_wr_tags_q <= p2_tags_next;
-    end
-  end
-
   assign pipe.tag_wr = p2_tag_wr;
   assign pipe.tags_next = p2_tags_next;
-  assign pipe.tag_wr_slot = tag_wr_q;
-  assign pipe.tag_wr_set = tag_wr_set_q;
-  assign pipe.tag_wr_tags = tag_wr_tags_q;
+  assign pipe.tag_wr_slot = p2_tag_wr;
+  assign pipe.tag_wr_set = p2_set;
+  assign pipe.tag_wr_tags = p2_tags_next;
 
   // data array access
   assign p2_data_wr = p2_act && dec_data_en && dec_data_we;
@@ -264,7 +250,7 @@ module bd_bank_back
 
   // the RAC sends a miss to the fabric from this cycle's decision
   assign evt.p2_valid = pipe.p2_valid && dec_evt_valid;
-  assign evt.p2_evt = p2_evt;
+  assign evt.p2_evt   = p2_evt;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -76,6 +76,9 @@ module bd_core_egress
   slot_t [NUM_CORES-1:0] line_slot;
   // verilator lint_on UNUSEDSIGNAL
   logic [NUM_CORES-1:0] beat_q;
+  logic direct_two_beat;
+
+  assign direct_two_beat = wr_line[NUM_WRITERS-1].op inside {RSP_DATAS, RSP_DATAE, RSP_DATAM};
 
   bd_rsp_buffer #(
       .NUM_CORES(NUM_CORES),
@@ -95,6 +98,7 @@ module bd_core_egress
       .wr_core(wr_core),
       .wr_slot(wr_slot),
       .wr_line(wr_line),
+      .direct_two_beat(direct_two_beat),
       .cancel_valid(cancel_valid),
       .cancel_core(cancel_core),
       .cancel_slot(cancel_slot),

@@ -19,6 +19,7 @@ module bd_rsp_buffer #(
     input logic [NUM_WRITERS-1:0][CORE_W-1:0] wr_core,
     input logic [NUM_WRITERS-1:0][SLOT_W-1:0] wr_slot,
     input logic [NUM_WRITERS-1:0][LINE_W-1:0] wr_line,
+    input logic direct_two_beat,
     input logic [NUM_WRITERS-1:0] cancel_valid,
     input logic [NUM_WRITERS-1:0][CORE_W-1:0] cancel_core,
     input logic [NUM_WRITERS-1:0][SLOT_W-1:0] cancel_slot,
@@ -136,6 +137,9 @@ module bd_rsp_buffer #(
   assign grant = {rsv_grant[DIRECT], grant_q};
   assign grant_slot = {rsv_slot[DIRECT], slot_q};
 
+  logic [NUM_CORES-1:0] waiting;
+  logic [NUM_CORES-1:0] direct;
+
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
     logic [LINES-1:0] head_ok;
     slot_t head;
@@ -183,12 +187,14 @@ module bd_rsp_buffer #(
       end
     end
 
-    // age order, writes of one cycle ranked by writer number
+    // age order, writes of one cycle ranked the RAC first, then the banks in order
     always_comb begin
       logic [LINES-1:0] so_far;
+      int w;
       so_far  = slot_written[c] & ~slot_leave[c];
       older_d = older_q[c];
-      for (int w = 0; w < NUM_WRITERS; w++) begin
+      for (int k = 0; k < NUM_WRITERS; k++) begin
+        w = (k == 0) ? DIRECT : k - 1;
         if (wr_valid[w] && (wr_core[w] == core_t'(c))) begin
           for (int i = 0; i < LINES; i++) begin
             older_d[i][wr_slot[w]] = so_far[i];
@@ -218,9 +224,16 @@ module bd_rsp_buffer #(
       end
     end
 
-    assign out_valid[c] = |slot_written[c];
-    assign out_line[c]  = slot_line_q[c][head];
-    assign out_slot[c]  = head;
+    // A data line the RAC writes while nothing written waits has its first beat
+    // on the port in the write cycle. The slot is written anyway and holds the
+    // line for the second beat, or for the first if it is not taken.
+    assign waiting[c] = |slot_written[c];
+    assign direct[c] = !waiting[c] && wr_valid[DIRECT] && (wr_core[DIRECT] == core_t'(c)) &&
+        direct_two_beat;
+
+    assign out_valid[c] = waiting[c] || direct[c];
+    assign out_line[c] = waiting[c] ? slot_line_q[c][head] : wr_line[DIRECT];
+    assign out_slot[c] = waiting[c] ? head : wr_slot[DIRECT];
 
     for (genvar s = 0; s < LINES; s++) begin : g_leave
       assign slot_leave[c][s] = out_pop[c] && (head == slot_t'(s));

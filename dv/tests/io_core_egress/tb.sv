@@ -126,6 +126,7 @@ module tb;
   int five_way;
   int rotated;
   int same_cycle;
+  int direct_beats;
   int mode;
   // bank grants decided in one cycle and seen by the banks in the next
   logic [NUM_BANKS-1:0] bank_grant_due;
@@ -265,8 +266,16 @@ module tb;
       if (reqs_core[c] == NUM_WRITERS) five_way++;
     end
 
-    // writes and cancels, in writer order
-    for (int w = 0; w < NUM_WRITERS; w++) begin
+    // writes and cancels, the RAC's line first
+    for (int k = 0; k < NUM_WRITERS; k++) begin
+      int w;
+      w = (k == 0) ? RAC : k - 1;
+      if (wr_valid[w] && w == RAC && line_q[wr_core[w]].size() == 0 &&
+          wr_line[w].op inside {RSP_DATAS, RSP_DATAE, RSP_DATAM}) begin
+        if (!core_rsp_valid[wr_core[w]] || core_rsp_beat[wr_core[w]])
+          $fatal(1, "core %0d: RAC data line to an empty buffer not on the port", wr_core[w]);
+        direct_beats++;
+      end
       if (wr_valid[w]) begin
         line_q[wr_core[w]].push_back('{wr_line[w], int'(wr_slot[w])});
         slot_state[wr_core[w]][wr_slot[w]] = S_WRITTEN;
@@ -463,11 +472,12 @@ module tb;
     if (full_seen[0][core] !== 1'b1) $fatal(1, "five-way: core not full");
   endtask
 
-  // a line written to an idle buffer is on the port the next cycle
+  // a data line the RAC writes to an idle buffer is on the port in its write cycle
   task automatic latency_check();
     rsp_line_t l;
     logic [RSP_SLOT_W-1:0] slot;
     l = random_line();
+    l.op = RSP_DATAE;
     rsv_valid = '0;
     rsv_valid[RAC] = 1'b1;
     rsv_core[RAC] = 3'd6;
@@ -481,12 +491,17 @@ module tb;
     wr_core[RAC] = 3'd6;
     wr_slot[RAC] = slot;
     wr_line[RAC] = l;
+    @(negedge clk);
+    if (!core_rsp_valid[6] || core_rsp_id[6] !== l.id || core_rsp_beat[6] !== 1'b0 ||
+        core_rsp_data[6] !== l.data[BEAT_W-1:0])
+      $fatal(1, "beat 0 not on the port in the write cycle");
     @(posedge clk);
     #1;
     wr_valid = '0;
     @(negedge clk);
-    if (!core_rsp_valid[6] || core_rsp_id[6] !== l.id)
-      $fatal(1, "written line not on the port next cycle");
+    if (!core_rsp_valid[6] || core_rsp_id[6] !== l.id || core_rsp_beat[6] !== 1'b1 ||
+        core_rsp_data[6] !== l.data[LINE_W-1:BEAT_W])
+      $fatal(1, "beat 1 not on the port in the cycle after the write");
   endtask
 
   initial begin
@@ -500,6 +515,7 @@ module tb;
     five_way = 0;
     rotated = 0;
     same_cycle = 0;
+    direct_beats = 0;
     mode = 0;
     hot_core = 0;
     traffic_on = 1'b0;
@@ -547,15 +563,17 @@ module tb;
           dut.u_core_egress_chk.rac_slot_hits,
           dut.u_core_egress_chk.full_asked_hits
       );
-    if (full_refusals == 0 || cancels == 0 || five_way == 0 || rotated == 0 || same_cycle == 0)
+    if (full_refusals == 0 || cancels == 0 || five_way == 0 || rotated == 0 || same_cycle == 0 ||
+        direct_beats == 0)
       $fatal(
           1,
-          "corner not reached: full %0d cancels %0d five-way %0d rotated %0d same cycle %0d",
+          "corner not reached: full %0d cancels %0d five-way %0d rotated %0d same cycle %0d direct %0d",
           full_refusals,
           cancels,
           five_way,
           rotated,
-          same_cycle
+          same_cycle,
+          direct_beats
       );
     $display(
         "PASS io_core_egress: %0d lines, %0d beats, %0d grants, %0d refusals, %0d cancels, %0d snoops, covers %0d %0d %0d",

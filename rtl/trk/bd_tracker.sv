@@ -111,8 +111,10 @@ module bd_tracker
     localparam txn_id_t ID = txn_id_t'(e % (1 << TXN_ID_W));
 
     bank_t home;
+    bank_t record_bank;
 
     assign home = entries[e].bank;
+    assign record_bank = addr_bank(entries[e].rel_addr);
 
     always_comb begin
       ctl[e] = '0;
@@ -132,7 +134,8 @@ module bd_tracker
       ctl[e].wbb_take = wbb_take[home];
       ctl[e].merge_closed = (wake.rac_merge_closed & (NUM_RAC'(1) << evt_data[home].owner)) != '0;
       ctl[e].fill_merged = evt_valid[home] && evt_data[home].kind == EVT_FILL_DONE &&
-          entries[e].state == TRK_MERGED && entries[e].merge_owner == evt_data[home].trk;
+          entries[e].state == TRK_MERGED && entries[e].merge_owner == evt_data[home].trk &&
+          entries[e].addr == evt_data[home].addr;
       ctl[e].fill_way = evt_data[home].way;
       ctl[e].handoff = handoff_bank[home][e];
       ctl[e].release_victim_done = victim_done_bank[home][e];
@@ -143,6 +146,15 @@ module bd_tracker
       end
 
       ctl[e].grant_ack = grant_ack[e];
+      ctl[e].ack_fill_rac = (entries[e].state == TRK_MERGED) ? entries[e].merge_owner :
+          trk_idx_t'(e);
+
+      // the fill that a release record waits for is on the bank of the record's line
+      ctl[e].rel_fill_done = evt_valid[record_bank] &&
+          evt_data[record_bank].kind == EVT_FILL_DONE &&
+          trk_idx_t'(evt_data[record_bank].rac) == entries[e].rel_fill_rac &&
+          evt_data[record_bank].addr == entries[e].rel_addr;
+      ctl[e].rel_fill_way = evt_data[record_bank].way;
       ctl[e].wbb_wake = wake.wbb_retire && wake.wbb_retire_addr == entries[e].addr;
       ctl[e].replay_load = replay_load[e];
       ctl[e].done_load = done_load[e];
@@ -163,11 +175,9 @@ module bd_tracker
     assign alloc.busy[e] = entries[e].state != TRK_IDLE;
     assign alloc.rel_main[e] = entries[e].release_main;
     assign alloc.rel_addr[e] = entries[e].rel_addr;
-    // a filling RAC entry may already have answered its readers, which can then
-    // send their GrantAck and reuse the ID before the fill pass grants the entry
+    // the RAC answers from its line buffer while the fill pass may still be in the bank
     assign alloc.await_ack[e] = (entries[e].state == TRK_GRANTED) ||
-        ((entries[e].state == TRK_MISS) && wake.rac_filling[e]) ||
-        ((entries[e].state == TRK_MERGED) && wake.rac_filling[entries[e].merge_owner]);
+        ((entries[e].state inside {TRK_MISS, TRK_MERGED}) && wake.rac_served[e]);
   end
 
   // release engines and late waiters, one per bank
@@ -308,6 +318,7 @@ module bd_tracker
       .slot_valid(snp_slot_valid),
       .slot_entry(snp_slot_entry),
       .snp_count(snp_count),
+      .served(wake.rac_served),
       .grant_ack(grant_ack),
       .ram_wen(ram_wen),
       .ram_waddr(ram_waddr),

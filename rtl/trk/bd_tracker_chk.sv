@@ -141,13 +141,16 @@ module bd_tracker_chk
     assert property (@(posedge clk) disable iff (!rst_n) done_valid[b] |-> addr_bank(
         done_data[b].addr
     ) == bank_t'(b));
-    // the tracker takes an entry's events only from the bank of its line
+    // The tracker takes an entry's events only from the bank of its line. A fill
+    // whose owner has freed may end after the entry took a request for another bank.
     a_evt_home :
     assert property (@(posedge clk) disable iff (!rst_n)
         evt_valid[b] && evt_data[b].kind inside {EVT_GRANT, EVT_WAIT, EVT_MERGE, EVT_SNOOP,
                                                  EVT_MISS, EVT_EVICT_DONE, EVT_FILL_DONE,
                                                  EVT_RETRY} |->
-        entries[evt_data[b].trk].bank == bank_t'(b));
+        entries[evt_data[b].trk].bank == bank_t'(b) ||
+        (evt_data[b].kind == EVT_FILL_DONE && entries[evt_data[b].trk].rel_fill_wait &&
+         entries[evt_data[b].trk].rel_addr == evt_data[b].addr));
   end
 
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
@@ -251,9 +254,15 @@ module bd_tracker_chk
     a_victim_missing :
     assert property (@(posedge clk) disable iff (!rst_n)
         entries[e].vstate != VIC_NONE |-> entries[e].state == TRK_MISS);
+    // an owner answered by the RAC may have freed, and then its record waits for the fill
     a_merged_owner :
     assert property (@(posedge clk) disable iff (!rst_n)
-        entries[e].state == TRK_MERGED |-> entries[entries[e].merge_owner].state == TRK_MISS);
+        entries[e].state == TRK_MERGED |->
+        (entries[entries[e].merge_owner].state == TRK_MISS &&
+         entries[entries[e].merge_owner].addr == entries[e].addr) ||
+        (entries[entries[e].merge_owner].release_main &&
+         entries[entries[e].merge_owner].rel_fill_wait &&
+         entries[entries[e].merge_owner].rel_addr == entries[e].addr));
     a_reserved_state :
     assert property (@(posedge clk) disable iff (!rst_n)
         entries[e].reserved |->
@@ -264,14 +273,20 @@ module bd_tracker_chk
         entries[e].state inside {TRK_QUEUED, TRK_SNP_DONE});
     a_fill_missing :
     assert property (@(posedge clk) disable iff (!rst_n)
-        ctl[e].evt_hit && ctl[e].evt.kind == EVT_FILL_DONE |-> entries[e].state == TRK_MISS);
+        ctl[e].evt_hit && ctl[e].evt.kind == EVT_FILL_DONE |->
+        (entries[e].state == TRK_MISS && entries[e].addr == ctl[e].evt.addr) ||
+        (entries[e].release_main && entries[e].rel_fill_wait &&
+         entries[e].rel_addr == ctl[e].evt.addr));
+    a_fill_wait_record :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        entries[e].rel_fill_wait |-> entries[e].release_main);
     a_evict_done_waiting :
     assert property (@(posedge clk) disable iff (!rst_n)
         ctl[e].evt_hit && ctl[e].evt.kind == EVT_EVICT_DONE |-> entries[e].vstate == VIC_WAIT);
     // an entry keeps one release record, so a new one starts only once the last is handed on
     a_record_free :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (ctl[e].grant_ack && entries[e].state == TRK_GRANTED) ||
+        (ctl[e].grant_ack && entries[e].state inside {TRK_GRANTED, TRK_MISS, TRK_MERGED}) ||
         (ctl[e].evt_hit && ctl[e].evt.kind == EVT_WAIT && entries[e].state == TRK_SNP_DONE) |->
         !entries[e].release_main);
     a_idle_alone :

@@ -15,9 +15,14 @@ module bd_trk_entry
   bank_evt_t evt;
   // verilator lint_on UNUSEDSIGNAL
   logic from_decode;
+  logic own_fill;
+  logic fill_now;
 
   assign evt = ctl.evt;
   assign from_decode = (q.state == TRK_QUEUED) || (q.state == TRK_SNP_DONE);
+  assign own_fill = ctl.evt_hit && (evt.kind == EVT_FILL_DONE) && (q.state == TRK_MISS) &&
+      (evt.addr == q.addr);
+  assign fill_now = own_fill || (ctl.fill_merged && q.state == TRK_MERGED);
 
   always_comb begin
     d = q;
@@ -43,6 +48,8 @@ module bd_trk_entry
       d.release_main = q.release_main;
       d.rel_addr = q.rel_addr;
       d.rel_way = q.rel_way;
+      d.rel_fill_wait = q.rel_fill_wait;
+      d.rel_fill_rac = q.rel_fill_rac;
       d.release_victim = q.release_victim;
       d.victim_addr = q.victim_addr;
       d.victim_way = q.victim_way;
@@ -70,6 +77,7 @@ module bd_trk_entry
               d.release_main = 1'b1;
               d.rel_addr = q.addr;
               d.rel_way = q.way;
+              d.rel_fill_wait = 1'b0;
             end
             if (is_wbb_wait(evt.trk, evt.owner, evt.owner_is_fwd)) begin
               d.state = ctl.wbb_take ? TRK_REPLAY : TRK_WAIT_WBB;
@@ -139,7 +147,8 @@ module bd_trk_entry
           end
         end
         EVT_FILL_DONE: begin
-          if (q.state == TRK_MISS) begin
+          // a fill of the entry's previous request is the release record's
+          if (own_fill) begin
             d.state = TRK_GRANTED;
             d.way   = evt.way;
           end
@@ -167,12 +176,16 @@ module bd_trk_entry
       d.way   = ctl.fill_way;
     end
 
-    // grant acknowledged: the entry is free at once and its release record keeps the lock
-    if (ctl.grant_ack && q.state == TRK_GRANTED) begin
+    // The entry is free at its GrantAck and its release record keeps the lock. A
+    // missing or merged entry that the RAC has answered leaves its record waiting
+    // for the fill, whose event also brings the way.
+    if (ctl.grant_ack && (q.state inside {TRK_GRANTED, TRK_MISS, TRK_MERGED})) begin
       d.state = TRK_IDLE;
       d.release_main = 1'b1;
       d.rel_addr = q.addr;
-      d.rel_way = q.way;
+      d.rel_way = fill_now ? evt.way : q.way;
+      d.rel_fill_wait = (q.state != TRK_GRANTED) && !fill_now;
+      d.rel_fill_rac = ctl.ack_fill_rac;
       d.aged = 1'b0;
       d.reserved = 1'b0;
     end
@@ -183,6 +196,12 @@ module bd_trk_entry
       d.reserved = 1'b1;
     end
     if (ctl.wbb_wake && q.state == TRK_WAIT_WBB) d.state = TRK_REPLAY;
+
+    // fill of a released request
+    if (ctl.rel_fill_done && q.rel_fill_wait) begin
+      d.rel_fill_wait = 1'b0;
+      d.rel_way = ctl.rel_fill_way;
+    end
 
     // locks handed on
     if (ctl.release_main_done) d.release_main = 1'b0;

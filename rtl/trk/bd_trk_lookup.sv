@@ -38,7 +38,10 @@ module bd_trk_lookup
     for (int e = 0; e < NUM_TRK; e++) begin
       if (holds_line(entries[e].state) && same_set(entries[e].addr, lookup.addr))
         locked_ways[entries[e].way] = 1'b1;
-      if (entries[e].release_main && same_set(entries[e].rel_addr, lookup.addr))
+      // a record still waiting for its fill has a busy way, and a reader's record no way yet
+      if (entries[e].release_main && !entries[e].rel_fill_wait && same_set(
+              entries[e].rel_addr, lookup.addr
+          ))
         locked_ways[entries[e].rel_way] = 1'b1;
       if (holds_victim(
               entries[e].vstate, entries[e].release_victim

@@ -63,7 +63,8 @@ module bd_trk_release
 
   always_comb begin
     for (int e = 0; e < NUM_TRK; e++) begin
-      tokens[e] = entries[e].release_main && (addr_bank(entries[e].rel_addr) == THIS_BANK) &&
+      tokens[e] = entries[e].release_main && !entries[e].rel_fill_wait &&
+          (addr_bank(entries[e].rel_addr) == THIS_BANK) &&
           !(b_valid_q && b_main_q && b_index_q == trk_idx_t'(e));
       tokens[NUM_TRK+e] = entries[e].release_victim && (entries[e].bank == THIS_BANK) &&
           !(b_valid_q && b_victim_q && b_index_q == trk_idx_t'(e));

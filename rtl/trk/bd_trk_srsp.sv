@@ -14,6 +14,7 @@ module bd_trk_srsp
     input logic [NUM_CORES-1:0] slot_valid,
     input trk_idx_t slot_entry[NUM_CORES],
     output core_vec_t snp_count[NUM_TRK],
+    input logic [NUM_TRK-1:0] served,
     output logic [NUM_TRK-1:0] grant_ack,
     output logic ram_wen,
     output trk_idx_t ram_waddr,
@@ -28,6 +29,7 @@ module bd_trk_srsp
   logic [NUM_CORES-1:0] is_gack;
   logic [NUM_CORES-1:0] gack_wait;
   logic [NUM_CORES-1:0] gack_line;
+  logic [NUM_CORES-1:0] gack_open;
   logic [NUM_CORES-1:0] gack_ok;
   logic [NUM_CORES-1:0] gack_bad;
   logic [NUM_CORES-1:0] fire;
@@ -58,17 +60,17 @@ module bd_trk_srsp
 
       gack_entry[c] = {core_t'(c), srsp[c].id};
       gack_line[c] = entries[gack_entry[c]].addr == srsp[c].addr;
-      gack_ok[c] = (entries[gack_entry[c]].state == TRK_GRANTED) && gack_line[c] &&
-          !entries[gack_entry[c]].release_main && !entries[gack_entry[c]].release_victim;
+      gack_open[c] = (entries[gack_entry[c]].state == TRK_GRANTED) ||
+          ((entries[gack_entry[c]].state inside {TRK_MISS, TRK_MERGED}) &&
+           served[gack_entry[c]]);
+      gack_ok[c] = gack_open[c] && gack_line[c] && !entries[gack_entry[c]].release_main &&
+          !entries[gack_entry[c]].release_victim;
 
       // The entry frees when its GrantAck is taken, so the GrantAck waits while the
-      // entry's last release record or its victim lock is still being handed on. The
-      // RAC answers from its buffer while the fill pass is still in the bank, so a
-      // GrantAck can also come before the entry is granted, and waits for that.
-      gack_wait[c] = srsp_valid[c] && is_gack[c] && gack_line[c] &&
-          ((entries[gack_entry[c]].state == TRK_MISS) ||
-           (entries[gack_entry[c]].state == TRK_MERGED) ||
-           ((entries[gack_entry[c]].state == TRK_GRANTED) && !gack_ok[c]));
+      // entry's last release record or its victim lock is still being handed on. A
+      // GrantAck before the RAC has written the entry's line waits for that.
+      gack_wait[c] = srsp_valid[c] && is_gack[c] && gack_line[c] && !gack_ok[c] &&
+          (entries[gack_entry[c]].state inside {TRK_GRANTED, TRK_MISS, TRK_MERGED});
       gack_bad[c] = srsp_valid[c] && is_gack[c] && !gack_ok[c] && !gack_wait[c];
     end
   end

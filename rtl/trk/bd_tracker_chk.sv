@@ -304,14 +304,17 @@ module bd_tracker_chk
   longint shared_holds;
   longint ordered_wakes;
   longint snoops_emptied;
+  longint served_acks;
 
   always_ff @(posedge clk) begin
     longint shared;
     longint ordered;
     longint emptied;
+    longint early;
     shared  = 0;
     ordered = 0;
     emptied = 0;
+    early   = 0;
     for (int e = 0; e < NUM_TRK; e++) begin
       if (main_new[e] && merged_q[e]) shared++;
       if (woken[e] && other_waiters[e] > 0) ordered++;
@@ -319,24 +322,28 @@ module bd_tracker_chk
               entries[e].snooped
           ) > 1 && entries[e].pending != '0 && (entries[e].pending & ~ctl[e].snp_count) == '0)
         emptied++;
+      if (ctl[e].grant_ack && entries[e].state inside {TRK_MISS, TRK_MERGED}) early++;
     end
     if (!rst_n) begin
       shared_holds   <= 0;
       ordered_wakes  <= 0;
       snoops_emptied <= 0;
+      served_acks    <= 0;
     end else begin
       shared_holds   <= shared_holds + shared;
       ordered_wakes  <= ordered_wakes + ordered;
       snoops_emptied <= snoops_emptied + emptied;
+      served_acks    <= served_acks + early;
     end
   end
 
   final
     $display(
-        "tracker checker: %0d shared holds, %0d wakes ahead of other waiters, %0d snoops emptied",
+        "tracker checker: %0d shared holds, %0d wakes ahead of other waiters, %0d snoops emptied, %0d GrantAcks before the fill",
         shared_holds,
         ordered_wakes,
-        snoops_emptied
+        snoops_emptied,
+        served_acks
     );
 
 endmodule

@@ -246,8 +246,8 @@ tracker issues the pass again. Otherwise the directory entry becomes I with
 no sharers and stays busy (reserved for the fill), and the event is
 ``EVT_EVICT_DONE`` with the RAC entry.
 
-``PASS_FILL`` installs a fill. The tag is written (a whole-set write in the
-next read slot), the directory gets the granted state (S, E or M), the
+``PASS_FILL`` installs a fill. The tag is written in the pass's own P2 cycle
+(a whole-set write, see `Bank pipeline`_), the directory gets the granted state (S, E or M), the
 sharers are the readers in the pass, ``l1_excl`` is set for a single reader
 with E or M, and busy is cleared. The data (when present) is written to the
 array. The responses to the readers leave from the RAC line buffer, not from
@@ -395,7 +395,9 @@ the same way and is also left alone by allocation. A release record holds its
 line like a lock of entry e: the P1 lookup finds it by ``rel_addr`` (local,
 never remote or mergeable), ``rel_way`` is kept out of victim choice in its
 set, and the release engine offers it as a token once ``rel_fill_wait`` is
-clear. ``EVT_FILL_DONE`` changes the state of a missing entry only if the
+clear. While ``rel_fill_wait`` is set the way is kept out by its busy bit
+instead, because a merged reader's record learns its way only from the fill's
+event. ``EVT_FILL_DONE`` changes the state of a missing entry only if the
 entry's address matches, so a new request on a freed entry never takes the
 previous fill's event. A GrantAck and the ``EVT_FILL_DONE`` of its fill in the
 same cycle leave the entry idle with ``rel_fill_wait`` clear.
@@ -673,9 +675,11 @@ only if the tracker does not take it then.
 Each core's response buffer (``bd_rsp_buffer``) holds four lines. Slots leave in the order their
 lines were written, two beats a line. Among lines written in one cycle the
 RAC's is the oldest, then the banks' in bank order. A line is on the port from
-the cycle after it is written, except a line the RAC writes while its core has
-no written line waiting: its beat 0 is on the port in the cycle it is written.
-If that beat is taken, the slot goes on with beat 1.
+the cycle after it is written, except a data line the RAC writes while its core
+has no written line waiting. Its beat 0 is on the port in the cycle it is
+written, and the slot is written as usual, so it goes on with beat 1 if that
+beat is taken and with beat 0 if not. A GrantX from the RAC waits for the next
+cycle like a bank's line.
 
 Response reservations
 ~~~~~~~~~~~~~~~~~~~~~
@@ -861,6 +865,63 @@ These cases cost a read more cycles. They are limits of the implementation.
      - 1 cycle or more (beat 0 from the buffer)
    * - the fill's bank closes P0 in the Data's cycle
      - none for the owner; the fill waits in the fill register
+
+``make test`` measures the remote path with three tests. ``top_remote_bw``
+streams 500 reads from each of the eight cores through a 120-cycle round
+trip with answers in order, ``top_remote_bw_reorder`` adds up to 32 cycles of
+jitter and reorders the answers, and ``top_remote_latency`` sends one read at
+a time through an 80-cycle round trip. The rate is taken over the middle 80%
+of the reads. The block's cycles are means over every read of the run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Seed
+     - Lines per cycle
+     - Request to GetS
+     - Data to beat 0
+     - GrantAck to request
+   * - ``top_remote_bw``
+     - 1
+     - 0.501
+     - 5.30
+     - 1.12
+     - 0.00
+   * - ``top_remote_bw``
+     - 2
+     - 0.504
+     - 4.81
+     - 1.04
+     - 0.00
+   * - ``top_remote_bw``
+     - 3
+     - 0.504
+     - 4.79
+     - 1.04
+     - 0.00
+   * - ``top_remote_bw_reorder``
+     - 1
+     - 0.488
+     - 7.74
+     - 1.41
+     - 0.00
+   * - ``top_remote_latency``
+     - 1
+     -
+     - 4.00
+     - 1.00
+     -
+
+At no load the block takes the 5 cycles of the table above, and the first beat
+of ``top_remote_latency`` comes 85.0 cycles after its request. Under the
+stream the request column is higher for three reasons. All 64 IDs ask at
+once at the start and the REQ port takes one GetS a cycle, which adds about
+0.4 cycle to the mean. The stream sends the same request of all eight cores
+to one set of one bank, so those passes are held in P1 four cycles apart. A
+miss decided in the same cycle as another, or while another waits to send,
+is sent from ``R_SEND``. On seed 1 the three columns add up to 6.42, more
+than the 6 cycles left by the round trip, while the rate meets 0.5.
 
 The write-back buffer frees an entry only at its WbAck, about one fabric round
 trip after the PutM, so its 16 entries carry about 0.13 dirty evictions a

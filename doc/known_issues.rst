@@ -15,17 +15,16 @@ Targets and tests
 
    * - Item
      - Reason
-   * - Remote reads reach 0.470 line per cycle against 0.5 (``top_remote_bw``,
-       marked ``known``).
-     - The RAC and fabric ports of the remote path in ``design.rst`` are
-       built: a miss is on the REQ port in the cycle after its P2, and a Data
-       answer's beat 0 two cycles after the DAT port. The tracker still frees
-       an entry through its release pipeline after ``EVT_FILL_DONE``, which
-       adds about six cycles from the GrantAck to the next request's P0, and
-       the egress does not yet present beat 0 in the RAC's write cycle. Both
-       are specified and not built. The testbench's streams put the same
-       request of all eight cores into one set of one bank, so passes also
-       wait in P1 for each other.
+   * - The block cycles of a streamed remote read add up to 6.42 on seed 1 of
+       ``top_remote_bw`` against the 6 that the round trip leaves (5.85 and
+       5.83 on seeds 2 and 3).
+     - The means include the start of the run, when all 64 IDs ask at once
+       and the REQ port sends one GetS a cycle (about 0.4 cycle). The stream
+       sends the same request of all eight cores to one set of one bank, and
+       those passes are held in P1 four cycles apart. Misses that meet in one
+       cycle are sent from ``R_SEND`` two cycles later. The rate of 0.501 line
+       per cycle still meets the target, because it is taken over the middle
+       80% of the reads.
    * - Layout signs off for ``bd_wbb`` only (``make pnr``).
      - Two attempts were made on ``bd_bank``. The second routes with no DRC
        violation and meets setup at both corners and hold at the slow corner,
@@ -57,14 +56,6 @@ Design weaknesses
        forever.
      - The RAC has no answer timeout. The specified fabric delivers every
        message, and the testbench's faults are copies added to the traffic.
-   * - A GrantAck for an entry that is still missing or merged waits in its
-       core's SRSP queue until ``EVT_FILL_DONE`` grants the entry.
-     - The entry frees at its GrantAck only once it is granted. Taking the
-       GrantAck of a missing entry needs ``rac_served`` from the RAC and a bank
-       that retries a new miss of an entry whose previous fill is unfinished,
-       and neither is in this build. A remote read's ID therefore does not yet
-       turn around in the cycle of its GrantAck, as the remote path's budget
-       needs.
    * - The tracker synthesized alone takes 264,363 cells.
      - The release records add a compare of every entry's record line to each
        of the four lookups and four release engines (about 41,000 cells). A
@@ -95,6 +86,11 @@ Verification gaps
        fill) is proved only for the tracker's lookup.
      - It also rests on the bank's P1 hold and the release engines of all 64
        entries. ``bd_tracker_chk`` checks it at every new hold in simulation.
+   * - The tracker unit testbench never sets ``rac_served``.
+     - Its core stand-in sends a GrantAck only after the fill pass, so a
+       GrantAck taken while the entry is missing or merged, and a release
+       record waiting for its fill, are exercised only by the top-level tests
+       (``top_remote_bw``, ``top_random_mixed``).
    * - The tracker unit testbench's bank chooses victims without regard to
        release records.
      - The real bank keeps a record's way out of victim choice

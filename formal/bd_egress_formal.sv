@@ -20,6 +20,7 @@ module bd_egress_formal #(
     input logic [NUM_WRITERS-1:0] cancel_valid,
     input logic [NUM_WRITERS-1:0][CORE_W-1:0] cancel_core,
     input logic [NUM_WRITERS-1:0][SLOT_W-1:0] cancel_slot,
+    input logic direct_two_beat,
     input logic [NUM_CORES-1:0] out_pop
 );
 
@@ -53,6 +54,7 @@ module bd_egress_formal #(
       .wr_core(wr_core),
       .wr_slot(wr_slot),
       .wr_line(wr_line),
+      .direct_two_beat(direct_two_beat),
       .cancel_valid(cancel_valid),
       .cancel_core(cancel_core),
       .cancel_slot(cancel_slot),
@@ -118,7 +120,13 @@ module bd_egress_formal #(
         if (wr_valid[w] && cancel_valid[w])
           assume (wr_core[w] != cancel_core[w] || wr_slot[w] != cancel_slot[w]);
       end
-      for (int c = 0; c < NUM_CORES; c++) if (out_pop[c]) assume (out_valid[c]);
+      // the egress takes a line out only after its first beat, so never in a bypass cycle
+      for (int c = 0; c < NUM_CORES; c++) begin
+        logic written;
+        written = 1'b0;
+        for (int s = 0; s < LINES; s++) if (state_q[c][s] == WRITTEN) written = 1'b1;
+        if (out_pop[c]) assume (written);
+      end
     end
   end
 
@@ -157,7 +165,10 @@ module bd_egress_formal #(
           end
           if (cancel_valid[w] && cancel_core[w] == CORE_W'(c)) state_q[c][cancel_slot[w]] <= FREE;
         end
-        for (int w = 0; w < NUM_WRITERS; w++) begin
+        // lines written in one cycle rank the RAC's first
+        for (int k = 0; k < NUM_WRITERS; k++) begin
+          int w;
+          w = (k == 0) ? RAC : k - 1;
           if (wr_valid[w] && wr_core[w] == CORE_W'(c)) begin
             state_q[c][wr_slot[w]] <= WRITTEN;
             line_q[c][wr_slot[w]]  <= wr_line[w];
@@ -183,6 +194,7 @@ module bd_egress_formal #(
       for (int c = 0; c < NUM_CORES; c++) begin
         logic any_free;
         logic any_written;
+        logic direct;
         any_free = 1'b0;
         any_written = 1'b0;
         for (int s = 0; s < LINES; s++) begin
@@ -191,18 +203,30 @@ module bd_egress_formal #(
         end
         // full exactly when no slot is left, counting bank grants now seen
         assert (rsp_full[c] == !any_free);
-        // the line that leaves is the oldest written, with what was written
-        assert (out_valid[c] == any_written);
-        if (out_valid[c]) begin
+        // The line that leaves is the oldest written, with what was written. With
+        // none written, a data line the RAC writes is shown in its write cycle.
+        direct = wr_valid[RAC] && wr_core[RAC] == CORE_W'(c) && direct_two_beat;
+        assert (out_valid[c] == (any_written || direct));
+        if (any_written) begin
           assert (state_q[c][out_slot[c]] == WRITTEN);
           assert (rank_q[c][out_slot[c]] == '0);
           assert (out_line[c] == line_q[c][out_slot[c]]);
+        end else if (direct) begin
+          assert (out_slot[c] == wr_slot[RAC]);
+          assert (out_line[c] == wr_line[RAC]);
         end
       end
     end
   end
 
   // reachability
+  logic written_0;
+
+  always_comb begin
+    written_0 = 1'b0;
+    for (int s = 0; s < LINES; s++) if (state_q[0][s] == WRITTEN) written_0 = 1'b1;
+  end
+
   always_ff @(posedge clk) begin
     if (started_q && rst_n) begin
       cover (rsp_full[0] && rsv_valid[0] && rsv_core[0] == '0);
@@ -210,6 +234,8 @@ module bd_egress_formal #(
              state_q[0] == {LINES{WRITTEN}});
       cover (wr_valid[RAC] && claim[RAC] && rsp_full[0] == 1'b0 && state_q[0][0] == WRITTEN &&
              wr_slot[RAC] == SLOT_W'(LINES - 1) && wr_core[RAC] == '0);
+      cover (wr_valid[RAC] && wr_valid[0] && wr_core[RAC] == '0 && wr_core[0] == '0 &&
+             direct_two_beat && !written_0 && !out_pop[0]);
     end
   end
 

@@ -8,7 +8,8 @@ module bd_srsp_trk_formal
     input logic [NUM_CORES-1:0] srsp_valid,
     input srsp_line_t srsp[NUM_CORES],
     input logic [NUM_CORES-1:0] slot_valid,
-    input trk_idx_t slot_entry[NUM_CORES]
+    input trk_idx_t slot_entry[NUM_CORES],
+    input logic [NUM_TRK-1:0] served
 );
 
   logic [NUM_CORES-1:0] srsp_ready;
@@ -31,6 +32,7 @@ module bd_srsp_trk_formal
       .slot_valid(slot_valid),
       .slot_entry(slot_entry),
       .snp_count(snp_count),
+      .served(served),
       .grant_ack(grant_ack),
       .ram_wen(ram_wen),
       .ram_waddr(ram_waddr),
@@ -77,11 +79,12 @@ module bd_srsp_trk_formal
           srsp[c].addr == (target.snp_victim ? target.victim_addr : target.addr);
       own[c] = {core_t'(c), srsp[c].id};
       mine = entries[own[c]];
-      acks[c] = srsp[c].op == SRSP_GRANTACK && mine.state == TRK_GRANTED &&
+      acks[c] = srsp[c].op == SRSP_GRANTACK &&
+          (mine.state == TRK_GRANTED ||
+           (mine.state inside {TRK_MISS, TRK_MERGED} && served[own[c]])) &&
           mine.addr == srsp[c].addr && !mine.release_main && !mine.release_victim;
-      held[c] = srsp[c].op == SRSP_GRANTACK && mine.addr == srsp[c].addr &&
-          (mine.state inside {TRK_MISS, TRK_MERGED} ||
-           (mine.state == TRK_GRANTED && (mine.release_main || mine.release_victim)));
+      held[c] = srsp[c].op == SRSP_GRANTACK && mine.addr == srsp[c].addr && !acks[c] &&
+          mine.state inside {TRK_GRANTED, TRK_MISS, TRK_MERGED};
     end
   end
 
@@ -91,7 +94,7 @@ module bd_srsp_trk_formal
         // a response clears exactly its own core's bit in its own entry, once
         assert (count_column[c] == ((fire[c] && counts[c]) ? (NUM_TRK'(1) << tag_entry[c]) : '0));
 
-        // a GrantAck waits while its entry is being filled or its last locks handed on
+        // a GrantAck waits until the RAC has served its entry and its last locks are handed on
         if (srsp_valid[c] && held[c]) assert (!srsp_ready[c]);
         if (!srsp_valid[c]) assert (srsp_ready[c]);
       end
@@ -137,6 +140,7 @@ module bd_srsp_trk_formal
     if (started_q && rst_n) begin
       cover (fire[2] && counts[2] && srsp[2].op == SRSP_SNPACKDATA && grant_ack[3'd5*8+1]);
       cover ($past(dropped_q[1]) && fire[1] && counts[1] && snoop[1]);
+      cover (fire[1] && acks[1] && entries[own[1]].state == TRK_MERGED);
     end
   end
 

@@ -63,7 +63,9 @@ module bd_trk_lookup_formal
     for (int e = 0; e < NUM_TRK; e++) begin
       if (holds_line(entries[e].state) && same_set(entries[e].addr, addr))
         assert (lookup.trk_locked_ways[entries[e].way]);
-      if (entries[e].release_main && same_set(entries[e].rel_addr, addr))
+      if (entries[e].release_main && !entries[e].rel_fill_wait && same_set(
+              entries[e].rel_addr, addr
+          ))
         assert (lookup.trk_locked_ways[entries[e].rel_way]);
       if (entries[e].vstate != VIC_NONE && same_set(entries[e].victim_addr, addr))
         assert (lookup.trk_locked_ways[entries[e].victim_way]);

@@ -56,11 +56,14 @@ Design weaknesses
        forever.
      - The RAC has no answer timeout. The specified fabric delivers every
        message, and the testbench's faults are copies added to the traffic.
-   * - The tracker synthesized alone takes 264,363 cells.
+   * - The tracker synthesized alone takes 289,709 cells and meets 384 MHz
+       by 28 ps (``make synth-unit UNIT=bd_tracker``).
      - The release records add a compare of every entry's record line to each
-       of the four lookups and four release engines (about 41,000 cells). A
-       few shared records per bank would be smaller but would make a
-       GrantAck wait for a free record.
+       of the four lookups and four release engines (about 41,000 cells).
+       Taking a GrantAck before the fill, with each record comparing its
+       bank's fill event with its line, added 25,346 cells. A few shared
+       records per bank would be smaller but would make a GrantAck wait for a
+       free record.
 
 Verification gaps
 -----------------

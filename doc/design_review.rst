@@ -91,7 +91,7 @@ First review of the plan
      - serious
      - Requests issued from P2, fill data straight from the RAC buffer to the
        response buffer with the CRC check in parallel. 8 cycles in all.
-     - ``top_remote_bw``: 0.463 line per cycle, open (``known_issues.rst``)
+     - ``top_remote_bw``: at least 0.5 line per cycle on seeds 1 to 3
    * - DR-11
      - With stores, write-backs take bank passes and response beats, and two
        response lines per core cap read hits at 2.64 per cycle.
@@ -380,10 +380,10 @@ tracker, the egress or the banks were built after the RAC's.
        fill register. The block takes 5 cycles. The remaining losses are
        listed under Budgets, with the cost of a second miss in one cycle
        corrected to 2 cycles.
-     - ``top_remote_bw`` (open)
+     - ``top_remote_bw``, ``top_remote_latency``
    * - RF-10
      - ``EVT_FILL_DONE`` listed no address or way, which the release record
        needs.
      - minor
      - The Events table lists addr and way for ``EVT_FILL_DONE``.
-     - ``tracker`` (open)
+     - ``tracker``, ``top_remote_bw``

@@ -98,7 +98,7 @@ First review of the plan
      - serious
      - Write-backs count as accesses. Four response lines per core. Both
        figures are reported.
-     - ``top_hit_throughput``: 3.99 and 3.76 accesses per cycle
+     - ``top_hit_throughput``: 3.99 and 3.61 accesses per cycle
    * - DR-12
      - Each FwdGetS moves two lines on one DAT port, and a 64-number window
        caps forwards per round trip.

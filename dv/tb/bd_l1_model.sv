@@ -68,6 +68,7 @@ module bd_l1_model
     line_addr_t addr;
     line_t data;
     logic [BEATS-1:0] poison;
+    bit raw;
   } srsp_item_t;
 
   logic req_valid_q;
@@ -136,6 +137,7 @@ module bd_l1_model
     item.addr = addr;
     item.data = data;
     item.poison = poison;
+    item.raw = 0;
     srsp_queue.push_back(item);
   endfunction
 
@@ -400,6 +402,10 @@ module bd_l1_model
     end
     srsp_second = 0;
     void'(srsp_queue.pop_front());
+    if (item.raw) begin
+      l1_raw_taken[core].push_back(cycle);
+      return;
+    end
     if (item.op == SRSP_GRANTACK) begin
       line_entry_t entry;
       if (requests[item.id].active && requests[item.id].addr == item.addr)
@@ -513,6 +519,10 @@ module bd_l1_model
       srsp_valid_q <= 1'b0;
     end else begin
       // handshakes of the last cycle
+      if (req_shown && req_ready && req_current < 0) begin
+        l1_raw_taken[core].push_back(cycle);
+        req_shown = 0;
+      end
       if (req_shown && req_ready) begin
         requests[req_current].sent = 1;
         requests[req_current].handshake = cycle;
@@ -532,6 +542,27 @@ module bd_l1_model
 
       generate_work();
       watchdog();
+
+      // raw messages
+      if (l1_raw[core].size() > 0 && l1_raw[core][0].srsp) begin
+        srsp_item_t item;
+        item.op = core_srsp_op_e'(l1_raw[core][0].op);
+        item.id = l1_raw[core][0].id;
+        item.tag = l1_raw[core][0].tag;
+        item.addr = l1_raw[core][0].addr;
+        item.data = '0;
+        item.poison = '0;
+        item.raw = 1;
+        srsp_queue.push_back(item);
+        void'(l1_raw[core].pop_front());
+      end else if (!req_shown && l1_raw[core].size() > 0 && may_send()) begin
+        req_current = -1;
+        req_shown   = 1;
+        req_op   <= l1_raw[core][0].op;
+        req_id   <= l1_raw[core][0].id;
+        req_addr <= {l1_raw[core][0].addr, 6'd0};
+        void'(l1_raw[core].pop_front());
+      end
 
       // request
       if (!req_shown && send_queue.size() > 0 && may_send() && (l1_mode == MODE_STREAM || !chance(

@@ -374,6 +374,18 @@ package bd_tb_pkg;
   logic [BEATS-1:0] l1_last_poison[NUM_CORES];
   int l1_wb[NUM_CORES];
 
+  // core messages sent as given, outside the L1 protocol, for the core-side checks
+  typedef struct {
+    bit srsp;
+    logic [1:0] op;
+    txn_id_t id;
+    snp_tag_t tag;
+    line_addr_t addr;
+  } raw_core_t;
+
+  raw_core_t l1_raw[NUM_CORES][$];
+  longint unsigned l1_raw_taken[NUM_CORES][$];
+
   // bodies called from many places live in a class so the simulator builds them once
   class bd_tb_lib;
 

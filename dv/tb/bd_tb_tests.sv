@@ -3613,6 +3613,364 @@ module bd_tb_tests
     end
   endtask
 
+
+  // a cache reset alone, with the L1s emptied
+  task automatic cache_reset();
+    rst_n <= 1'b0;
+    dut_was_reset = 1;
+    cluster_acked = 0;
+    cycles(1);
+    shadow_lose_all();
+    cycles(10);
+    rst_n <= 1'b1;
+    wait_open();
+  endtask
+
+  // one report a time, so the log order follows the injection order
+  task automatic wait_raw_taken(int core, int count, string what);
+    int waited;
+    waited = 0;
+    while (l1_raw_taken[core].size() < count && waited < 200) begin
+      @(posedge clk);
+      waited++;
+    end
+    expect_that(l1_raw_taken[core].size() >= count, $sformatf("%s was never taken by the cluster",
+                                                              what));
+    cycles(20);
+  endtask
+
+  // malformed fabric messages and illegal core messages are dropped, counted and logged
+  task automatic test_log_core();
+    line_addr_t addr;
+    tb_msg_t msg;
+    req_tag_t tag;
+    raw_core_t raw;
+    int counts[NUM_ERR_CLASSES];
+    log_record_t records[$];
+    int overflow;
+    longint unsigned responses;
+    int sent_before;
+    syndrome_e expected[$];
+    logic [APB_DATA_W-1:0] data;
+    power_on();
+    addr = line_at(2, 21, 'hA10);
+    core_run(3, CMD_STORE, addr);
+    wait_quiet();
+    reg_write(REG_IRQ_ENABLE, 32'h22);
+    expect_that(!irq, "irq asserted before any report");
+    responses = responses_delivered;
+    sent_before = dut_sent.size();
+
+    // fabric: unknown type, Nack on the forward network, Nack not from the home
+    tag = '0;
+    tag.cluster = cluster_t'(DUT_NODE);
+    tag.epoch = dut_epoch;
+    tag.entry = 7;
+    msg = make_msg(MSG_NACK, HOME_NODE, DUT_NODE, addr, tag);
+    msg.hdr.msg_type = msg_type_e'(5'd7);
+    fabric_inject(msg);
+    cycles(20);
+    msg = make_msg(MSG_NACK, HOME_NODE, DUT_NODE, addr, tag);
+    msg.vnet = VNET_FWD;
+    fabric_inject(msg);
+    cycles(20);
+    msg = make_msg(MSG_NACK, 2, DUT_NODE, addr, tag);
+    fabric_inject(msg);
+    cycles(20);
+    $display("fabric: type 7, Nack on FWD and Nack from node 2 taken at cycles %0d %0d %0d",
+             dut_received_cycle[$-2], dut_received_cycle[$-1], dut_received_cycle[$]);
+
+    // core 5: opcode 3, SnpAck with no snoop, GrantAck with no grant
+    raw = '{srsp: 0, op: 2'd3, id: txn_id_t'(6), tag: '0, addr: addr};
+    l1_raw[5].push_back(raw);
+    wait_raw_taken(5, 1, "the opcode 3 request");
+    raw = '{srsp: 1, op: SRSP_SNPACK, id: '0, tag: snp_tag_t'(9), addr: addr};
+    l1_raw[5].push_back(raw);
+    wait_raw_taken(5, 2, "the SnpAck");
+    raw = '{srsp: 1, op: SRSP_GRANTACK, id: txn_id_t'(2), tag: '0, addr: addr};
+    l1_raw[5].push_back(raw);
+    wait_raw_taken(5, 3, "the GrantAck");
+    $display("core 5: opcode 3 taken at cycle %0d, SnpAck at %0d, GrantAck at %0d",
+             l1_raw_taken[5][0], l1_raw_taken[5][1], l1_raw_taken[5][2]);
+    cycles(100);
+
+    // nothing answered, nothing sent
+    expect_that(responses_delivered == responses, $sformatf(
+                "%0d core responses after the dropped messages", responses_delivered - responses));
+    expect_that(dut_sent.size() == sent_before, $sformatf(
+                "%0d fabric messages sent after the dropped messages", dut_sent.size() - sent_before));
+
+    read_counters(counts);
+    for (int c = 0; c < NUM_ERR_CLASSES; c++)
+      expect_that(counts[c] == (c == ERRC_FORMAT ? 3 : c == ERRC_CORE ? 3 : 0), $sformatf(
+                  "class counters%s, expected 3 format and 3 core", counts_text(counts)));
+    reg_expect(REG_IRQ_STATUS, 32'h22, "IRQ_STATUS");
+    expect_that(irq, "irq low with format and core classes pending and enabled");
+    pop_log(records, overflow);
+    foreach (records[i]) show_record(records[i]);
+    expected = '{SYN_BAD_TYPE, SYN_BAD_VNET, SYN_BAD_SRC, SYN_REQ_OPCODE, SYN_SNP_NOT_PENDING,
+                 SYN_GRANTACK_NONE};
+    expect_that(records.size() == expected.size() && overflow == 0, $sformatf(
+                "%0d log records, overflow %0d, expected %0d and 0", records.size(), overflow,
+                expected.size()));
+    foreach (records[i]) begin
+      if (i >= expected.size()) break;
+      expect_that(records[i].syndrome == expected[i] && records[i].addr == addr, $sformatf(
+                  "log record %0d: %s for %s, expected %s for %s", i, records[i].syndrome.name(),
+                  hex_addr(records[i].addr), expected[i].name(), hex_addr(addr)));
+      if (i < 3) begin
+        expect_that(records[i].src_node == (i == 2 ? 2 : HOME_NODE), $sformatf(
+                    "log record %0d from node %0d", i, records[i].src_node));
+        expect_that(records[i].msg_type == (i == 0 ? 7 : MSG_NACK), $sformatf(
+                    "log record %0d names type %0d", i, records[i].msg_type));
+      end else
+        expect_that(records[i].core == 5, $sformatf("log record %0d names core %0d", i,
+                                                    records[i].core));
+    end
+    reg_write(REG_IRQ_STATUS, 32'h22);
+    reg_expect(REG_IRQ_STATUS, 32'h0, "IRQ_STATUS after the clear");
+    expect_that(!irq, "irq still asserted after the clear");
+
+    // the line and the IDs still work
+    for (int c = 0; c < NUM_CORES; c++) core_do(c, c % 2 ? CMD_STORE : CMD_LOAD, addr);
+    wait_quiet();
+    remote_do(0, CMD_LOAD, addr);
+    wait_quiet();
+    reg_read(REG_STATUS, data);
+    expect_that(data[1:0] == 2'b11, $sformatf("STATUS %h after the dropped messages", data));
+  endtask
+
+  // register reset after a cache reset, and between a grant and its Unblock
+  task automatic test_reset_apb_epoch();
+    epoch_t old_epoch;
+    logic [APB_DATA_W-1:0] data;
+    int straddled;
+    power_on();
+    quiet_channels();
+    reg_write(REG_BACKOFF_BASE, 32'h30);
+    reg_write(REG_IRQ_ENABLE, 32'hFF);
+    for (int i = 0; i < 4; i++) core_do(i, CMD_STORE, line_at(i, 30, 'hB00 + i));
+    wait_quiet();
+
+    // cache reset first, so the epoch is 1
+    old_epoch = dut_epoch;
+    cache_reset();
+    expect_that(dut_epoch == epoch_t'(old_epoch + 1), $sformatf("epoch %0d after %0d", dut_epoch,
+                                                               old_epoch));
+    reg_read(REG_STATUS, data);
+    expect_that(epoch_t'(data[5:4]) == dut_epoch && data[5:4] != 0, $sformatf(
+                "STATUS %h after the cache reset", data));
+
+    // register resets at growing delays after a grant
+    straddled = 0;
+    for (int k = 0; k < 8; k++) begin
+      line_addr_t addr;
+      int mark;
+      int sent_mark;
+      int index;
+      longint unsigned grant_cycle;
+      longint unsigned reset_cycle;
+      addr = line_at(k % NUM_BANKS, 31, 'hB40 + k);
+      mark = dut_received.size();
+      sent_mark = dut_sent.size();
+      core_do(k, CMD_LOAD, addr);
+      index = -1;
+      for (int waited = 0; waited < 2000 && index < 0; waited++) begin
+        @(posedge clk);
+        for (int i = mark; i < dut_received.size(); i++)
+        if (dut_received[i].hdr.msg_type == MSG_DATA && dut_received[i].hdr.addr == addr) index = i;
+      end
+      expect_that(index >= 0, $sformatf("no Data for %s", hex_addr(addr)));
+      if (index < 0) break;
+      grant_cycle = dut_received_cycle[index];
+      cycles(k / 2);
+      reset_cycle = cycle;
+      apb_rst_n <= 1'b0;
+      cycles(3);
+      apb_rst_n <= 1'b1;
+      cycles(1);
+      wait_core(k);
+      wait_for_sent(MSG_UNBLOCK, addr, 1, 1000);
+      index = sent_index(MSG_UNBLOCK, addr, sent_mark);
+      expect_that(index >= 0, $sformatf("no Unblock for %s", hex_addr(addr)));
+      if (index >= 0) begin
+        $display("%s: Data at cycle %0d, register reset %0d cycles later, Unblock %0d cycles after the reset",
+                 hex_addr(addr), grant_cycle, reset_cycle - grant_cycle,
+                 longint'(dut_sent_cycle[index]) - longint'(reset_cycle));
+        if (dut_sent_cycle[index] > reset_cycle) straddled++;
+      end
+
+      // the epoch is kept, the registers go back to their reset values
+      reg_read(REG_STATUS, data);
+      expect_that(data[1:0] == 2'b11 && epoch_t'(data[5:4]) == dut_epoch && data[5:4] == 2'd1,
+                  $sformatf("STATUS %h after the register reset, expected epoch 1", data));
+      reg_expect(REG_BACKOFF_BASE, 32'h10, "BACKOFF_BASE after the register reset");
+      reg_expect(REG_IRQ_ENABLE, 32'h0, "IRQ_ENABLE after the register reset");
+      reg_write(REG_BACKOFF_BASE, 32'h30);
+    end
+    $display("register resets between a Data and its Unblock: %0d of 8", straddled);
+    expect_that(straddled > 0, "no register reset fell between a grant and its Unblock");
+    wait_quiet();
+
+    // the epoch still tags the cluster's requests
+    for (int i = 0; i < 4; i++) begin
+      int sent_mark;
+      int index;
+      sent_mark = dut_sent.size();
+      core_run(i, CMD_STORE, line_at(i, 32, 'hB80 + i));
+      index = sent_index(MSG_GETX, line_at(i, 32, 'hB80 + i), sent_mark);
+      expect_that(index >= 0 && dut_sent[index].hdr.tag.epoch == epoch_t'(1), $sformatf(
+                  "GetX after the register resets with epoch %0d",
+                  index >= 0 ? dut_sent[index].hdr.tag.epoch : -1));
+    end
+    wait_quiet();
+    for (int k = 0; k < 8; k++) remote_do(0, CMD_LOAD, line_at(k % NUM_BANKS, 31, 'hB40 + k));
+    wait_quiet();
+  endtask
+
+  // a request Nacked until its backoff window reaches the cap, short of escalation
+  task automatic test_backoff_cap();
+    localparam int BASE = 'h80;
+    localparam int THRESHOLD = 12;
+    localparam int SLACK = 16;
+    line_addr_t addr;
+    int capped;
+    int retries;
+    int mark;
+    power_on();
+    quiet_channels();
+    reg_write(REG_BACKOFF_BASE, BASE);
+    reg_write(REG_ESC_THRESHOLD, THRESHOLD);
+    addr = line_at(2, 40, 'hC20);
+
+    // another cluster keeps the line busy at the home for 1,200 cycles
+    remote_unblock_delay = 1200;
+    remote_do(1, CMD_STORE, addr);
+    cycles(3 * fabric_lat + 40);
+    mark = dut_sent.size();
+    core_do(6, CMD_STORE, addr);
+    cycles(200);
+    remote_unblock_delay = 0;
+    wait_core(6);
+    wait_quiet();
+    expect_that(last_op(6) == RSP_DATAM, $sformatf("l1_6 got %s", last_op(6).name()));
+
+    // each retry follows its Nack within the window of that attempt
+    capped = 0;
+    retries = 0;
+    for (int i = 0; i < dut_received.size(); i++) begin
+      req_tag_t tag;
+      int window;
+      int next;
+      if (dut_received[i].fault != 0 || dut_received[i].hdr.msg_type != MSG_NACK ||
+          dut_received[i].hdr.addr != addr)
+        continue;
+      tag = dut_received[i].hdr.tag;
+      expect_that(!tag.escalated, $sformatf("Nack of attempt %0d is escalated, threshold %0d",
+                                            tag.attempt, THRESHOLD));
+      window = (BASE << tag.attempt) < BACKOFF_CAP ? BASE << tag.attempt : BACKOFF_CAP;
+      next = -1;
+      for (int s = mark; s < dut_sent.size() && next < 0; s++)
+      if (dut_sent[s].hdr.msg_type == MSG_GETX && dut_sent[s].hdr.addr == addr &&
+            dut_sent[s].hdr.tag.entry == tag.entry && dut_sent[s].hdr.tag.gen == tag.gen &&
+            dut_sent[s].hdr.tag.attempt == tag.attempt + 1)
+        next = s;
+      expect_that(next >= 0, $sformatf("no retry after the Nack of attempt %0d", tag.attempt));
+      if (next < 0) continue;
+      retries++;
+      $display("Nack of attempt %0d at cycle %0d, window %0d, retry %0d cycles later",
+               tag.attempt, dut_received_cycle[i], window,
+               dut_sent_cycle[next] - dut_received_cycle[i]);
+      expect_that(dut_sent_cycle[next] - dut_received_cycle[i] <= longint'(window + SLACK),
+                  $sformatf("retry %0d cycles after the Nack of attempt %0d, window %0d",
+                            dut_sent_cycle[next] - dut_received_cycle[i], tag.attempt, window));
+      expect_that(dut_sent[next].hdr.tag.escalated == (tag.attempt + 1 >= THRESHOLD), $sformatf(
+                  "retry with attempt %0d has escalated %b, threshold %0d", tag.attempt + 1,
+                  dut_sent[next].hdr.tag.escalated, THRESHOLD));
+      if (int'(tag.attempt) + 1 < THRESHOLD && (BASE << tag.attempt) >= BACKOFF_CAP) capped++;
+    end
+    $display("retries %0d, of them after a Nack with the window at its cap %0d", retries, capped);
+    expect_that(capped > 0, "no request was Nacked with its window at the cap");
+    remote_do(0, CMD_LOAD, addr);
+    wait_quiet();
+  endtask
+
+  // power-on reset of the whole chip in mid-traffic, with the fabric models reset too
+  task automatic test_reset_power();
+    logic [APB_DATA_W-1:0] data;
+    ops = 150;
+    remote_ops = 60;
+    build_pool(pool_size, pool_conflict);
+    power_on();
+    for (int round = 0; round < 4; round++) begin
+      int open_requests;
+      int open_grants;
+      int resets;
+      for (int c = 0; c < NUM_CORES; c++) l1_ops_left[c] = ops;
+      for (int r = 0; r < NUM_REMOTE; r++) rc_ops_left[r] = remote_ops;
+      l1_mode = MODE_RANDOM;
+      rc_mode = MODE_RANDOM;
+      if (round > 0) begin
+        // cache resets alone first, so the power-on reset has an epoch to clear
+        for (int r = 0; r < round; r++) begin
+          cycles(200);
+          cache_reset();
+        end
+        expect_that(dut_epoch == epoch_t'(round), $sformatf("epoch %0d after %0d cache resets",
+                                                            dut_epoch, round));
+      end
+      cycles(150 + rnd(250));
+      open_requests = 0;
+      for (int c = 0; c < NUM_CORES; c++) open_requests += l1_busy[c];
+      $display("round %0d: power-on reset at cycle %0d, epoch %0d, %0d L1 requests open, home busy lines %0d, fabric messages in flight %0d",
+               round, cycle, dut_epoch, open_requests, home_busy_lines, fabric_pending());
+
+      // the whole chip goes down: every model loses its state
+      resets = count_sent(MSG_CLRESET, '0, 1);
+      por_n <= 1'b0;
+      model_por_n <= 1'b0;
+      rst_n <= 1'b0;
+      dut_was_reset = 1;
+      cluster_acked = 0;
+      cycles(1);
+      l1_mode = MODE_DIRECTED;
+      rc_mode = MODE_DIRECTED;
+      for (int c = 0; c < NUM_CORES; c++) l1_cmd[c].delete();
+      for (int r = 0; r < NUM_REMOTE; r++) rc_cmd[r].delete();
+      shadow_power_off();
+      cycles(8 + rnd(8));
+      por_n <= 1'b1;
+      model_por_n <= 1'b1;
+      rst_n <= 1'b1;
+      wait_open();
+      expect_that(dut_epoch == 0, $sformatf("ClusterReset with epoch %0d after a power-on reset",
+                                            dut_epoch));
+      reg_read(REG_STATUS, data);
+      expect_that(data[1:0] == 2'b11 && data[5:4] == 2'd0, $sformatf(
+                  "STATUS %h after the power-on reset", data));
+
+      // traffic runs again on the same pool
+      for (int c = 0; c < NUM_CORES; c++) l1_ops_left[c] = ops / 2;
+      for (int r = 0; r < NUM_REMOTE; r++) rc_ops_left[r] = remote_ops / 2;
+      l1_mode = MODE_RANDOM;
+      rc_mode = MODE_RANDOM;
+      cycles(400);
+      l1_mode = MODE_DIRECTED;
+      rc_mode = MODE_DIRECTED;
+      wait_quiet();
+      expect_that(count_sent(MSG_CLRESET, '0, 1) > resets, "no ClusterReset after the power-on reset");
+    end
+    expect_only_classes(1 << ERRC_STALE);
+    read_back_pool();
+  endtask
+
+  // a power-on reset of the whole chip clears the home memory back to its initial lines
+  function automatic void shadow_power_off();
+    latest.delete();
+    lost.delete();
+    reset_poisoned.delete();
+  endfunction
+
   initial begin
     string name;
     int value;
@@ -3682,6 +4040,10 @@ module bd_tb_tests
       "remote_corrupt_data": test_remote_corrupt_data();
       "wb_busy_bank": test_wb_busy_bank();
       "hit_other_bank": test_hit_other_bank();
+      "log_core": test_log_core();
+      "reset_apb_epoch": test_reset_apb_epoch();
+      "backoff_cap": test_backoff_cap();
+      "reset_power": test_reset_power();
       default: fail("tb", $sformatf("no test named '%s'", test_name));
     endcase
 
@@ -3689,7 +4051,8 @@ module bd_tb_tests
     if (!(test_name inside {"faults", "grant_none", "dat_burst", "reset_ports", "reset_cache", "ecc", "review_d", "case_replayed_forward",
                              "case_model_reset_upgrade_granted", "case_model_reset_forward_target",
                              "case_model_reset_stale_request", "case_model_reset_late_owner_store",
-                             "remote_stale_data", "remote_corrupt_data"}))
+                             "remote_stale_data", "remote_corrupt_data", "log_core",
+                             "reset_power"}))
       expect_no_errors_logged();
     $display("home: %0d Nacks, %0d stale PutM, %0d messages dropped, %0d lines poisoned by resets",
              home_nacks, home_stale_putm, home_dropped, home_reset_poisoned);

@@ -378,6 +378,11 @@ module bd_l1_model
       fail(name, $sformatf("snoop for %s before its GrantAck was sent", hex_addr(addr)));
     if (rsp_half && rsp_first_addr == addr)
       fail(name, $sformatf("snoop for %s between the beats of its data", hex_addr(addr)));
+    if (snp_op == SNP_INV && !snp_tag[SNP_TAG_FWD_BIT])
+      for (int i = 0; i < NUM_IDS; i++)
+      if (requests[i].active && requests[i].op == REQ_UPG && requests[i].addr == addr &&
+            (requests[i].sent || (req_shown && req_current == i)))
+        inv_on_upg.push_back('{core, addr, cycle, requests[i].sent ? requests[i].handshake : cycle});
     entry = line_of(addr);
     note(name, $sformatf("%s %s tag %0d", hex_addr(addr), snp_op ? "SnpInv" : "SnpShared", snp_tag
          ));
@@ -592,7 +597,8 @@ module bd_l1_model
 
       // ready with bounded stalls
       rsp_ready_q  <= !chance(rsp_stall_pct) && !rsp_hold[core];
-      if (snp_stall < 8 && chance(snp_stall_pct)) begin
+      if (snp_hold[core]) snp_ready_q <= 1'b0;
+      else if (snp_stall < 8 && chance(snp_stall_pct)) begin
         snp_stall++;
         snp_ready_q <= 1'b0;
       end else begin

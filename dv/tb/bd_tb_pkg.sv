@@ -370,6 +370,17 @@ package bd_tb_pkg;
 
   // directed tests: a core that takes no responses, a core that issues on one ID only
   bit rsp_hold[NUM_CORES];
+  bit snp_hold[NUM_CORES];
+
+  // SnpInv taken by a core whose Upg for the line is open or on its REQ port
+  typedef struct {
+    int core;
+    line_addr_t addr;
+    longint unsigned taken;
+    longint unsigned upg_sent;
+  } inv_on_upg_t;
+
+  inv_on_upg_t inv_on_upg[$];
   int l1_id_pick[NUM_CORES] = '{default: -1};
   logic [BEATS-1:0] l1_last_poison[NUM_CORES];
   int l1_wb[NUM_CORES];

@@ -603,6 +603,44 @@ module bd_tb_tests
       core_do((i * 3 + 1) % NUM_CORES, CMD_LOAD, line_at(3, 13, 'h700 + round * 64 + 32 + i));
       wait_quiet();
     end
+
+    // the victim's SnpInv waits at the L1s while its holder sends an Upg
+    for (int round = 0; round < 4 && inv_on_upg.size() == 0; round++) begin
+      longint unsigned start;
+      line_addr_t trigger;
+      for (int i = 0; i < NUM_WAYS; i++) remote_do(0, CMD_LOAD, line_at(3, 14, 'h900 + round * 64 + i));
+      wait_quiet();
+      for (int i = 0; i < NUM_WAYS; i++)
+      core_do(i % NUM_CORES, CMD_LOAD, line_at(3, 14, 'h900 + round * 64 + i));
+      wait_quiet();
+      for (int c = 0; c < NUM_CORES; c++) snp_hold[c] = 1;
+      trigger = line_at(3, 14, 'h900 + round * 64 + 32);
+      start = cycle;
+      core_do(round % NUM_CORES, CMD_LOAD, trigger);
+      cycles(12 + 4 * round);
+      for (int i = 0; i < NUM_WAYS; i++)
+      core_do(i % NUM_CORES, CMD_STORE, line_at(3, 14, 'h900 + round * 64 + i));
+      cycles(40);
+      for (int c = 0; c < NUM_CORES; c++) snp_hold[c] = 0;
+      wait_quiet();
+      foreach (inv_on_upg[e]) begin
+        int core;
+        core = inv_on_upg[e].core;
+        $display("l1_%0d: SnpInv for %s taken %0d cycles after the load of %s, its Upg taken %0d cycles before",
+                 core, hex_addr(inv_on_upg[e].addr), inv_on_upg[e].taken - start, hex_addr(trigger),
+                 inv_on_upg[e].taken - inv_on_upg[e].upg_sent);
+        for (int i = l1_rsp_log[core].size() - 1; i >= 0; i--)
+        if (l1_rsp_log[core][i].addr == inv_on_upg[e].addr) begin
+          expect_that(l1_rsp_log[core][i].op == RSP_DATAM, $sformatf(
+                      "l1_%0d: Upg that lost its copy answered with %s", core,
+                      l1_rsp_log[core][i].op.name()));
+          break;
+        end
+      end
+    end
+    expect_that(inv_on_upg.size() > 0, "no SnpInv of a victim met an open Upg of its holder");
+    for (int i = 0; i < NUM_WAYS; i++) remote_do(1, CMD_LOAD, line_at(3, 14, 'h900 + i));
+    wait_quiet();
     fabric_lat = 8;
     raced = 0;
     for (int c = 0; c < NUM_CORES; c++)

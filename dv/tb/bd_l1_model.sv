@@ -582,7 +582,7 @@ module bd_l1_model
       req_valid_q <= req_shown;
 
       // snoop response and write-back
-      if (!srsp_shown && srsp_queue.size() > 0 && !chance(srsp_gap_pct)) begin
+      if (!srsp_shown && srsp_queue.size() > 0 && !srsp_hold[core] && !chance(srsp_gap_pct)) begin
         srsp_shown = 1;
         srsp_op <= srsp_queue[0].op;
         srsp_id <= srsp_queue[0].id;

@@ -371,6 +371,7 @@ package bd_tb_pkg;
   // directed tests: a core that takes no responses, a core that issues on one ID only
   bit rsp_hold[NUM_CORES];
   bit snp_hold[NUM_CORES];
+  bit srsp_hold[NUM_CORES];
 
   // SnpInv taken by a core whose Upg for the line is open or on its REQ port
   typedef struct {

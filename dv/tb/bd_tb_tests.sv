@@ -4002,6 +4002,61 @@ module bd_tb_tests
     read_back_pool();
   endtask
 
+  // a forward for a line whose eviction snoop waits for the L1's answer
+  task automatic test_fwd_eviction();
+    line_addr_t addr;
+    longint unsigned snooped;
+    int mark;
+    int index;
+    power_on();
+    quiet_channels();
+    addr = line_at(1, 20, 'hD00);
+    core_run(2, CMD_STORE, addr);
+    wait_quiet();
+    expect_that(get_state(2, addr) == CL_M, $sformatf("l1_2 holds %s in %s", hex_addr(addr),
+                                                       get_state(2, addr).name()));
+
+    // fill the set until the line is chosen as a victim
+    srsp_hold[2] = 1;
+    snooped = 0;
+    for (int i = 0; i < 2 * NUM_WAYS && snooped == 0; i++) begin
+      core_do(i % 2 ? 5 : 6, CMD_LOAD, line_at(1, 20, 'hD10 + i));
+      for (int waited = 0; waited < 60 && snooped == 0; waited++) begin
+        @(posedge clk);
+        if (get_state(2, addr) == CL_I) snooped = cycle;
+      end
+    end
+    expect_that(snooped != 0, $sformatf("%s was never evicted", hex_addr(addr)));
+
+    // another cluster asks for it while the SnpAckData is held
+    mark = dut_received.size();
+    remote_do(0, CMD_STORE, addr);
+    index = -1;
+    for (int waited = 0; waited < 300 && index < 0; waited++) begin
+      @(posedge clk);
+      for (int i = mark; i < dut_received.size(); i++)
+      if (dut_received[i].hdr.msg_type == MSG_FWDGETX && dut_received[i].hdr.addr == addr) index = i;
+    end
+    cycles(20);
+    $display("SnpInv for %s taken at cycle %0d, FwdGetX taken %0d cycles later, answer released %0d cycles later",
+             hex_addr(addr), snooped, index >= 0 ? dut_received_cycle[index] - snooped : -1,
+             cycle - snooped);
+    expect_that(index >= 0, $sformatf("no FwdGetX for %s while its eviction snoop was open",
+                                      hex_addr(addr)));
+    srsp_hold[2] = 0;
+    wait_quiet();
+
+    // the remote store saw the core's data, and the cluster gave the line up
+    expect_that(get_state(NUM_CORES, addr) == CL_M, $sformatf("cluster1 holds %s in %s",
+                hex_addr(addr), get_state(NUM_CORES, addr).name()));
+    for (int c = 0; c < NUM_CORES; c++)
+      expect_that(get_state(c, addr) == CL_I, $sformatf("l1_%0d still holds %s", c, hex_addr(addr)));
+    core_run(2, CMD_LOAD, addr);
+    wait_quiet();
+    remote_do(1, CMD_LOAD, addr);
+    wait_quiet();
+  endtask
+
   // a power-on reset of the whole chip clears the home memory back to its initial lines
   function automatic void shadow_power_off();
     latest.delete();
@@ -4082,6 +4137,7 @@ module bd_tb_tests
       "reset_apb_epoch": test_reset_apb_epoch();
       "backoff_cap": test_backoff_cap();
       "reset_power": test_reset_power();
+      "fwd_eviction": test_fwd_eviction();
       default: fail("tb", $sformatf("no test named '%s'", test_name));
     endcase
 

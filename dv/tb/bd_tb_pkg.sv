@@ -370,9 +370,33 @@ package bd_tb_pkg;
 
   // directed tests: a core that takes no responses, a core that issues on one ID only
   bit rsp_hold[NUM_CORES];
+  bit snp_hold[NUM_CORES];
+  bit srsp_hold[NUM_CORES];
+
+  // SnpInv taken by a core whose Upg for the line is open or on its REQ port
+  typedef struct {
+    int core;
+    line_addr_t addr;
+    longint unsigned taken;
+    longint unsigned upg_sent;
+  } inv_on_upg_t;
+
+  inv_on_upg_t inv_on_upg[$];
   int l1_id_pick[NUM_CORES] = '{default: -1};
   logic [BEATS-1:0] l1_last_poison[NUM_CORES];
   int l1_wb[NUM_CORES];
+
+  // core messages sent as given, outside the L1 protocol, for the core-side checks
+  typedef struct {
+    bit srsp;
+    logic [1:0] op;
+    txn_id_t id;
+    snp_tag_t tag;
+    line_addr_t addr;
+  } raw_core_t;
+
+  raw_core_t l1_raw[NUM_CORES][$];
+  longint unsigned l1_raw_taken[NUM_CORES][$];
 
   // bodies called from many places live in a class so the simulator builds them once
   class bd_tb_lib;

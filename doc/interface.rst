@@ -701,6 +701,10 @@ reset values. Traffic continues through it. The APB port answers no transfer
 at power-on, and only when the whole chip and its fabric are reset. A cache
 reset with ``por_n`` leaves the epoch at 0. A cache reset without it advances
 the epoch by one, modulo 4.
+Asserted alone, ``por_n`` clears only the epoch counter and traffic
+continues through it. That is harmless at epoch 0. At any other epoch the
+messages already in flight carry the old epoch and are dropped as stale when
+they return, which is why ``por_n`` goes with ``rst_n``.
 
 The reset is synchronous, but the ports are closed combinationally, so no port
 accepts a transfer in any cycle in which ``rst_n`` is low.

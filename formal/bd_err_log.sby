@@ -17,5 +17,6 @@ prep -top bd_err_log_formal
 
 [files]
 ../rtl/bd_pkg.sv
+../rtl/bd_crc_table.svh
 ../rtl/regs/bd_err_log.sv
 bd_err_log_formal.sv

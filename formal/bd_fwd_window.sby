@@ -18,5 +18,6 @@ prep -top bd_fwd_window_formal
 
 [files]
 ../rtl/bd_pkg.sv
+../rtl/bd_crc_table.svh
 ../rtl/fwd/bd_fwd_window.sv
 bd_fwd_window_formal.sv

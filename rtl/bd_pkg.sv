@@ -188,30 +188,20 @@ package bd_pkg;
   localparam int FAB_MSG_W = $bits(fab_msg_t);
   localparam int FAB_DAT_W = $bits(fab_dat_t);
 
-  // parallel CRC-32, MSB first, no reflection, no final inversion
-  function automatic logic [CRC_W-1:0] crc_step(input logic [CRC_W-1:0] crc, input logic bit_in);
-    logic feedback;
-    feedback = crc[CRC_W-1] ^ bit_in;
-    crc_step = {crc[CRC_W-2:0], 1'b0} ^ (feedback ? CRC_POLY : '0);
-  endfunction
+  // CRC-32, MSB first, no reflection, no final inversion
+  `include "bd_crc_table.svh"
 
   function automatic logic [CRC_W-1:0] crc_hdr(input fab_hdr_t hdr);
     logic [FAB_HDR_W-1:0] bits;
-    logic [CRC_W-1:0] crc;
     bits = hdr;
-    crc  = CRC_INIT;
-    for (int i = FAB_HDR_W - 1; i >= 0; i--) crc = crc_step(crc, bits[i]);
-    crc_hdr = crc;
+    for (int k = 0; k < CRC_W; k++) crc_hdr[k] = CRC_HDR_BASE[k] ^ (^(bits & CRC_HDR_MASK[k]));
   endfunction
 
   function automatic logic [CRC_W-1:0] crc_dat(input fab_hdr_t hdr, input line_t data,
                                                input logic poison);
     logic [FAB_HDR_W+LINE_W:0] bits;
-    logic [CRC_W-1:0] crc;
     bits = {hdr, data, poison};
-    crc  = CRC_INIT;
-    for (int i = FAB_HDR_W + LINE_W; i >= 0; i--) crc = crc_step(crc, bits[i]);
-    crc_dat = crc;
+    for (int k = 0; k < CRC_W; k++) crc_dat[k] = CRC_DAT_BASE[k] ^ (^(bits & CRC_DAT_MASK[k]));
   endfunction
 
   function automatic vnet_e msg_vnet(input msg_type_e msg_type);

@@ -1,0 +1,3 @@
+-Irtl
+rtl/bd_pkg.sv
+dv/tests/crc/tb.sv

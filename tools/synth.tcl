@@ -56,10 +56,8 @@ set_dont_use [setting SYNTH_DONT_USE]
 read_lef {*}[setting SYNTH_LEFS]
 flow_source [setting SYNTH_RC_FILE]
 
-# Parity networks are rebuilt as trees. The CRC functions are written as a
-# loop over the message bits, and that chain as written misses the clock by
-# some 7 ns in fab_in and fab_out.
-set_design_rules -same_polarity -rebuild parities
+# registers keep the polarity of the RTL, so that equivalence can pair them
+set_design_rules -same_polarity
 
 set options [list -top $top -ignore_assertions]
 foreach folder $includes {

@@ -36,11 +36,6 @@ Targets and tests
    * - Equivalence is proved for ``bd_wbb`` only (``make equiv``,
        ``make equiv-routed``).
      - No other unit has been run.
-   * - The CRC networks meet timing only because synthesis rebuilds parity
-       trees.
-     - ``crc_hdr`` and ``crc_dat`` are written bit-serially. Written plainly
-       they miss by 7.5 ns. Rewriting them as one XOR per check bit over a
-       constant mask table is the RTL fix, and has not been done.
    * - The response reservations of the four banks are granted in one chain
        in the egress, so bank 0's P1 hold decides bank 2's P0 issue in the
        same cycle.

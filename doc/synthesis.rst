@@ -77,9 +77,7 @@ Libraries and settings
 The standard cells are the AO, INVBUF, OA, SEQ and SIMPLE libraries of the
 RVT SS corner, with the platform's barred cells (``*x1p*_ASAP7*``,
 ``*xp*_ASAP7*``, ``SDF*``, ``ICG*``). Registers keep the polarity of the RTL,
-so that equivalence checks can pair them. Parity networks are rebuilt as
-trees, because the CRC functions of ``bd_pkg`` are written as a loop over
-the message bits (see below). The macros and their files are listed in
+so that equivalence checks can pair them. The macros and their files are listed in
 ``syn/asap7.mk``.
 
 Layout reads the same constraints. ``syn/pnr/config.mk`` sets the corners
@@ -255,13 +253,6 @@ miss it in other runs and need an RTL change.
    * - Path
      - Miss
      - Change in the RTL
-   * - ``fab_dat_in_msg[634]`` to ``dat_syndrome_q`` of ``bd_fab_in`` (and
-       the CRC of ``bd_fab_out``), without the rebuild of parity networks
-     - 7,510 ps, depth 180
-     - Write ``crc_hdr`` and ``crc_dat`` as one XOR reduction per CRC bit
-       over the message masked by a constant table, so that the CRC is a
-       tree of depth log2 of the message width whatever the synthesis
-       settings.
    * - ``lookup[1].addr[7]`` to ``lookup[1].trk_mergeable`` of
        ``bd_tracker`` synthesized alone, with 781 ps at both ports
      - 282 ps, depth 33

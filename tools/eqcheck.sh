@@ -26,7 +26,11 @@ box_libs=""
 for lib in $EQ_MACRO_LIBS; do
   box_libs="$box_libs --lib $lib"
 done
-gatesyn ref --top "$top" $box_libs -f "$EQ_FILES" \
+params=""
+for value in ${EQ_PARAMS:-}; do
+  params="$params -G $value"
+done
+gatesyn ref --top "$top" $box_libs $params -f "$EQ_FILES" \
   --findings "$folder/in/ref.found" -o "$folder/in/ref.v"
 cp "$netlist" "$folder/in/net.v"
 cp -r "$stages" "$folder/in/stages"

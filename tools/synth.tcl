@@ -66,6 +66,11 @@ foreach folder $includes {
 foreach name $defines {
   lappend options -define $name
 }
+if {[info exists ::env(SYNTH_PARAMS)]} {
+  foreach value $::env(SYNTH_PARAMS) {
+    lappend options -parameter $value
+  }
+}
 read_rtl {*}$options {*}$sources
 read_sdc [setting SYNTH_SDC]
 

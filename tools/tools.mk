@@ -12,14 +12,14 @@ ELAB_CMD = gatesyn lint --rules chip --no-latches --portable --empty-blackboxes
 # synthesis, driven by the SYNTH_* variables in the environment
 SYNTH_TOOL = gatesyn
 SYNTH_CMD = gatesyn tools/synth.tcl
-SYNTH_THREADS ?= 4
+SYNTH_THREADS ?= 3
 SYNTH_SUMMARY = $(PYTHON) tools/synth_summary.py
 
 # layout under OpenROAD-flow-scripts
 PNR_TOOL = laypnr
 PNR_FLOW_ARGS = OPENROAD_EXE=$(shell command -v laypnr) \
 	PRE_FLOORPLAN_TCL=$(abspath tools/pnr_ports.tcl)
-PNR_THREADS ?= 4
+PNR_THREADS ?= 3
 
 # equivalence of a netlist with its RTL
 EQ_TOOL = eqcheck

@@ -55,11 +55,21 @@ PNR_BUILD := $(BUILD)/pnr
 SYN_SDC := syn/bd_l2.sdc
 SYN_PATHS ?= 20
 UNIT ?= bd_bank
-PNR_UNITS ?= bd_wbb
+
+# units synthesized, laid out and checked one by one
+UNITS := bd_wbb bd_regs bd_reset_ctl bd_fab_in bd_core_ingress bd_fab_out \
+	bd_core_egress bd_rac bd_fwd bd_tracker bd_bank
+SYN_UNITS ?= $(UNITS)
+PNR_UNITS ?= $(UNITS)
+EQ_UNITS ?= $(UNITS)
+
+# parameters of a unit as bd_l2 sets them, where they differ from the defaults
+PARAMS_bd_regs := NUM_ERR_SRC=13
 
 # $(1) top, $(2) file list, $(3) folder
 synthesize = @echo "synthesis of $(1) from $(2) in $(3)"; mkdir -p $(3) && \
 	SYNTH_TOP=$(1) SYNTH_FILES=$(2) SYNTH_OUT=$(3) SYNTH_SDC=$(SYN_SDC) \
+	SYNTH_PARAMS='$(PARAMS_$(1))' \
 	SYNTH_LIBS='$(ASAP7_WC_LIBS)' SYNTH_MACRO_LIBS='$(MACRO_LIBS)' \
 	SYNTH_LEFS='$(ASAP7_TECH_LEF) $(ASAP7_SC_LEF) $(MACRO_LEFS)' \
 	SYNTH_RC_FILE=$(ASAP7_RC) SYNTH_DONT_USE='$(ASAP7_DONT_USE)' \
@@ -68,7 +78,7 @@ synthesize = @echo "synthesis of $(1) from $(2) in $(3)"; mkdir -p $(3) && \
 	$(SYNTH_SUMMARY) $(3) --log $(3)/synth.log > $(3)/summary.txt; \
 	status=$$?; cat $(3)/summary.txt; exit $$status
 
-.PHONY: synth synth-full synth-reduced synth-unit pnr
+.PHONY: synth synth-full synth-reduced synth-unit synth-units pnr
 
 synth: synth-full synth-reduced
 
@@ -78,8 +88,12 @@ synth-full:
 synth-reduced:
 	$(call synthesize,bd_l2,$(RTL_REDUCED),$(SYN_BUILD)/reduced)
 
-synth-unit:
-	$(call synthesize,$(UNIT),$(RTL_FULL),$(SYN_BUILD)/$(UNIT))
+synth-unit: synth-unit-$(UNIT)
+
+synth-units: $(addprefix synth-unit-,$(SYN_UNITS))
+
+synth-unit-%:
+	$(call synthesize,$*,$(RTL_FULL),$(SYN_BUILD)/$*)
 
 # layout of each unit in PNR_UNITS from its own synthesis
 layout = $(MAKE) -C $(PNR_BUILD)/$(1) -f $(FLOW_HOME)/Makefile \
@@ -91,28 +105,34 @@ pnr: $(addprefix pnr-,$(PNR_UNITS))
 
 pnr-%:
 	$(call synthesize,$*,$(RTL_FULL),$(SYN_BUILD)/$*)
-	mkdir -p $(PNR_BUILD)/$*
+	rm -rf $(PNR_BUILD)/$* && mkdir -p $(PNR_BUILD)/$*
+	git rev-parse HEAD > $(PNR_BUILD)/$*/commit.txt
 	$(call layout,$*) > $(PNR_BUILD)/$*/flow.log 2>&1 || \
 		{ tail -n 30 $(PNR_BUILD)/$*/flow.log; exit 1; }
 	$(call layout,$*) run RUN_SCRIPT=$(abspath syn/pnr/report.tcl) RUN_LOG_NAME_STEM=signoff \
 		> $(PNR_BUILD)/$*/signoff.log 2>&1; \
 	status=$$?; sed -n '/^corner /,$$p' $(PNR_BUILD)/$*/signoff.log; exit $$status
 
-# equivalence of a unit's synthesized and routed netlists with its RTL
+# equivalence of each unit's synthesized and routed netlists with its RTL
 EQ_BUILD := $(BUILD)/eq
-EQ_UNIT ?= bd_wbb
-EQ_ROUTED := $(PNR_BUILD)/$(EQ_UNIT)/results/asap7/$(EQ_UNIT)/base/6_final.v
-equivalence = EQ_FILES=$(RTL_FULL) EQ_LIBS='$(ASAP7_WC_LIBS)' EQ_MACRO_LIBS='$(MACRO_LIBS)' \
-	EQ_THREADS=$(SYNTH_THREADS) $(EQ_CMD) $(EQ_UNIT) $(1) $(SYN_BUILD)/$(EQ_UNIT)/stages $(2)
+routed_netlist = $(PNR_BUILD)/$(1)/results/asap7/$(1)/base/6_final.v
+equivalence = EQ_FILES=$(RTL_FULL) EQ_PARAMS='$(PARAMS_$(1))' EQ_LIBS='$(ASAP7_WC_LIBS)' \
+	EQ_MACRO_LIBS='$(MACRO_LIBS)' EQ_THREADS=$(SYNTH_THREADS) \
+	$(EQ_CMD) $(1) $(2) $(SYN_BUILD)/$(1)/stages $(3)
 
 .PHONY: equiv equiv-routed
 
-equiv:
-	$(call synthesize,$(EQ_UNIT),$(RTL_FULL),$(SYN_BUILD)/$(EQ_UNIT))
-	$(call equivalence,$(SYN_BUILD)/$(EQ_UNIT)/$(EQ_UNIT).v,$(EQ_BUILD)/$(EQ_UNIT)/synth)
+equiv: $(addprefix equiv-synth-,$(EQ_UNITS))
 
-equiv-routed:
-	$(call equivalence,$(EQ_ROUTED),$(EQ_BUILD)/$(EQ_UNIT)/routed)
+equiv-routed: $(addprefix equiv-routed-,$(EQ_UNITS))
+
+equiv-synth-%:
+	$(call synthesize,$*,$(RTL_FULL),$(SYN_BUILD)/$*)
+	$(call equivalence,$*,$(SYN_BUILD)/$*/$*.v,$(EQ_BUILD)/$*/synth)
+
+# the routed netlist is compared against the synthesis that the layout used
+equiv-routed-%:
+	$(call equivalence,$*,$(call routed_netlist,$*),$(EQ_BUILD)/$*/routed)
 
 # line and branch coverage of the RTL under Verilator
 COVERAGE_BUILD := $(BUILD)/coverage

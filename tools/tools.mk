@@ -6,6 +6,9 @@ SIM_RANDOM_INIT := --two-state=random:{seed} --two-state-module bd_l2
 # a line the simulator prints when the design does not compile
 SIM_BUILD_ERROR := ^[^ :]+:[0-9]+(:[0-9]+)?: error:
 
+# gate-level run from unknown values: $(1) sources, $(2) C files, $(3) seed, $(4) plusargs
+GATE_SIM_CMD = poppy sim -nospecify --top tb --seed $(3) $(1) $(2) +seed=$(3) $(4)
+
 # elaboration check: latches, loops, undriven and multiply driven nets
 ELAB_CMD = gatesyn lint --rules chip --no-latches --portable --empty-blackboxes
 

@@ -134,6 +134,38 @@ equiv-synth-%:
 equiv-routed-%:
 	$(call equivalence,$*,$(call routed_netlist,$*),$(EQ_BUILD)/$*/routed)
 
+# gate-level runs of the synthesized full build, outside CI
+GATE_BUILD := $(BUILD)/gate
+GATE_NETLIST := $(SYN_BUILD)/full/bd_l2.v
+GATE_TEST ?= wb_l1_victim
+GATE_SEED ?= 1
+GATE_RESETS := power cache apb
+
+# $(1) log, the rest for the simulator; passes on exit 0 with a PASS line and no FAIL
+gate_run = $(call GATE_SIM_CMD,$(2),$(3),$(GATE_SEED),$(4)) > $(1) 2>&1; status=$$?; \
+	if [ $$status -eq 0 ] && grep -q PASS $(1) && ! grep -q FAIL $(1); then \
+		echo "PASS  $(notdir $(1))"; else echo "FAIL  $(notdir $(1))"; tail -n 20 $(1); exit 1; fi
+
+.PHONY: gate-netlist gate-test gate-reset
+
+gate-netlist:
+	@test -f $(GATE_NETLIST) || { echo "$(GATE_NETLIST) is missing: run make synth-full"; exit 1; }
+	@mkdir -p $(GATE_BUILD)
+	@{ echo -Irtl; echo rtl/bd_pkg.sv; echo $(GATE_NETLIST); \
+		for cell in $(ASAP7_CELL_MODELS); do echo $$cell; done; } > $(GATE_BUILD)/netlist.f
+
+# the testbench of the top-level tests, without the checkers bound into the RTL
+gate-test: gate-netlist
+	@grep -v -e '^-f rtl/' -e '^-f dv/bind/' dv/tb/files.f > $(GATE_BUILD)/tb.f
+	@$(call gate_run,$(GATE_BUILD)/$(GATE_TEST).log,-f $(GATE_BUILD)/netlist.f -f $(GATE_BUILD)/tb.f,\
+		dv/tlm/bd_tlm.c,+test=$(GATE_TEST))
+
+gate-reset: gate-netlist
+	@for reset in $(GATE_RESETS); do \
+		$(call gate_run,$(GATE_BUILD)/reset_$$reset.log,-f $(GATE_BUILD)/netlist.f -f dv/models/models.f \
+			dv/gate/reset_tb.sv,,+reset=$$reset) || exit 1; \
+	done
+
 # line and branch coverage of the RTL under Verilator
 COVERAGE_BUILD := $(BUILD)/coverage
 COVERAGE_JOBS ?= 4

@@ -9,6 +9,11 @@ ASAP7_WC_LIBS := \
 	$(ASAP7_LIB)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
 	$(ASAP7_LIB)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
 
+# simulation models of the RVT cells, and empty ones of taps, fillers and decaps
+ASAP7_CELL_MODELS := \
+	$(wildcard $(ASAP7)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) \
+	$(ASAP7)/verilog/stdcell/empty.v
+
 ASAP7_TECH_LEF := $(ASAP7)/lef/asap7_tech_1x_201209.lef
 ASAP7_SC_LEF := $(ASAP7)/lef/asap7sc7p5t_28_R_1x_220121a.lef
 ASAP7_RC := $(ASAP7)/setRC.tcl

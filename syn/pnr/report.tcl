@@ -12,6 +12,13 @@ foreach corner $::env(CORNERS) {
   set hold [worst_slack -min -corner $corner]
   set setup_total [total_negative_slack -max -corner $corner]
   set hold_total [total_negative_slack -min -corner $corner]
+  # a corner with no timed path gives no figure, which must not pass
+  foreach value [list $setup $hold $setup_total $hold_total] {
+    if { ![string is double -strict $value] || abs($value) > 1e6 } {
+      puts "sign-off failed: no timing figure at $corner ($value)"
+      exit 1
+    }
+  }
   puts [format "%-8s %10.1f %10.1f %10.1f %10.1f" $corner \
     $setup $setup_total $hold $hold_total]
   if { $setup < 0 } {
@@ -50,8 +57,12 @@ if { ![file exists $drc_file] } {
   set violations -1
 } else {
   set channel [open $drc_file r]
-  set violations [regexp -all -line {^\s*violation type:} [read $channel]]
+  set text [read $channel]
   close $channel
+  set violations [regexp -all -line {^\s*violation type:} $text]
+  if { $violations == 0 && [string trim $text] ne "" } {
+    lappend failures "router DRC report not understood"
+  }
 }
 
 puts "\nunrouted nets $unrouted"

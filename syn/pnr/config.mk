@@ -26,5 +26,9 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# hold repair after the clock tree, with a margin for the wires of routing
+export POST_CTS_TCL = $(PNR_CONFIG_DIR)/hold.tcl
+export HOLD_SLACK_MARGIN ?= 10
+
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60

@@ -18,3 +18,8 @@ export IO_CONSTRAINTS = $(PNR_CONFIG_DIR)/pins_bd_bank.tcl
 export PRE_IO_PLACEMENT_TCL = $(PNR_CONFIG_DIR)/pins_bd_bank.tcl
 export PLACE_PINS_ARGS ?= -min_distance 0.36
 
+
+# The cells between the macros at the middle of the die left the router
+# over a thousand M4 spacing faults at a density of 0.6. Spreading them
+# wider gives those rows more tracks.
+export PLACE_DENSITY ?= 0.35

@@ -66,7 +66,7 @@ EQ_UNITS ?= $(UNITS)
 # parameters of a unit as bd_l2 sets them, where they differ from the defaults
 PARAMS_bd_regs := NUM_ERR_SRC=13
 
-# $(1) top, $(2) file list, $(3) folder
+# $(1) top, $(2) file list, $(3) folder, $(4) "any" to pass a missed clock
 synthesize = @echo "synthesis of $(1) from $(2) in $(3)"; mkdir -p $(3) && \
 	SYNTH_TOP=$(1) SYNTH_FILES=$(2) SYNTH_OUT=$(3) SYNTH_SDC=$(SYN_SDC) \
 	SYNTH_PARAMS='$(PARAMS_$(1))' \
@@ -76,7 +76,8 @@ synthesize = @echo "synthesis of $(1) from $(2) in $(3)"; mkdir -p $(3) && \
 	SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_PATHS=$(SYN_PATHS) \
 	$(SYNTH_CMD) > $(3)/synth.log 2>&1 || { tail -n 20 $(3)/synth.log; exit 1; }; \
 	$(SYNTH_SUMMARY) $(3) --log $(3)/synth.log > $(3)/summary.txt; \
-	status=$$?; cat $(3)/summary.txt; exit $$status
+	status=$$?; cat $(3)/summary.txt; \
+	if [ $$status -eq 2 ] && [ "$(4)" = any ]; then status=0; fi; exit $$status
 
 .PHONY: synth synth-full synth-reduced synth-unit synth-units pnr
 
@@ -109,9 +110,14 @@ pnr-%:
 	git rev-parse HEAD > $(PNR_BUILD)/$*/commit.txt
 	$(call layout,$*) > $(PNR_BUILD)/$*/flow.log 2>&1 || \
 		{ tail -n 30 $(PNR_BUILD)/$*/flow.log; exit 1; }
+	$(MAKE) signoff-$*
+
+# sign-off report of a finished layout
+signoff-%:
 	$(call layout,$*) run RUN_SCRIPT=$(abspath syn/pnr/report.tcl) RUN_LOG_NAME_STEM=signoff \
 		> $(PNR_BUILD)/$*/signoff.log 2>&1; \
-	status=$$?; sed -n '/^corner /,$$p' $(PNR_BUILD)/$*/signoff.log; exit $$status
+	status=$$?; sed -n '/^corner /,$$p' $(PNR_BUILD)/$*/signoff.log | grep -v '^\[WARNING'; \
+	exit $$status
 
 # equivalence of each unit's synthesized and routed netlists with its RTL
 EQ_BUILD := $(BUILD)/eq
@@ -127,7 +133,7 @@ equiv: $(addprefix equiv-synth-,$(EQ_UNITS))
 equiv-routed: $(addprefix equiv-routed-,$(EQ_UNITS))
 
 equiv-synth-%:
-	$(call synthesize,$*,$(RTL_FULL),$(SYN_BUILD)/$*)
+	$(call synthesize,$*,$(RTL_FULL),$(SYN_BUILD)/$*,any)
 	$(call equivalence,$*,$(SYN_BUILD)/$*/$*.v,$(EQ_BUILD)/$*/synth)
 
 # the routed netlist is compared against the synthesis that the layout used

@@ -67,7 +67,19 @@ if { ![file exists $drc_file] } {
 
 puts "\nunrouted nets $unrouted"
 puts "router DRC violations $violations"
-puts "instances [llength [$block getInsts]]"
+# cells without fillers, taps and decaps, and macros apart
+set cells 0
+set macros 0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if { [$master isBlock] } {
+    incr macros
+  } elseif { ![regexp {^(FILLER|TAPCELL|DECAP)} [$master getName]] } {
+    incr cells
+  }
+}
+puts "cells $cells"
+puts "macros $macros"
 puts "core area [format %.1f [expr { [ord::dbu_to_microns 1] ** 2 * [[$block getCoreArea] area] }]] um2"
 
 if { $unrouted > 0 } {

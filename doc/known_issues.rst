@@ -15,15 +15,26 @@ Targets and tests
 
    * - Item
      - Reason
-   * - Remote reads reach 0.463 line per cycle against 0.5 (``top_remote_bw``,
+   * - Remote reads reach 0.474 line per cycle against 0.5 (``top_remote_bw``,
        marked ``known``).
-     - Two attempts were made. The block adds about 12 cycles to the
-       120-cycle round trip against a budget of 8: request to the fabric REQ
-       port takes about 7 cycles, and DAT to the first beat about 5, because
-       a GetS fill still reads the RAC line buffer so that readers merged in
-       the cycle the data arrives are served. The testbench itself spends
-       about 124 of the 128 cycles an ID may take, so the budget leaves
-       almost no room.
+     - With the 120-cycle round trip at the fabric ports, each of the 64
+       transaction IDs must turn around in 128 cycles. The second beat and
+       the GrantAck take two of the eight left, so the block has 6. It takes
+       13.6 on average: 7.9 from the core request to the GetS on the REQ
+       port, 5.0 from the DAT to the first beat and 0.7 from the GrantAck to
+       the next request on the ID. Two attempts at the RTL were made. The
+       DAT to first beat path is long because a GetS fill still reads the
+       RAC line buffer so that readers merged in the cycle the data arrives
+       are served.
+   * - A core's request to one bank can wait past the 4,000-cycle bound while
+       the same core streams hits to another bank (``top_hit_other_bank``,
+       marked ``known``).
+     - With seed 1, the RdS of core 0 for line 0x0000350283 in bank 3 is taken
+       at cycle 780 and its first beat leaves at 5224, once the stream to
+       bank 0 has stopped. The first report is at cycle 4779 ("outstanding
+       over 4000 cycles"). The revised response reservations of
+       ``design.rst``, which serve one core's banks in round-robin order, are
+       not yet in the RTL.
    * - Layout signs off for ``bd_wbb`` only (``make pnr``).
      - Two attempts were made on ``bd_bank``. The second routes with no DRC
        violation and meets setup at both corners and hold at the slow corner,
@@ -64,14 +75,6 @@ Design weaknesses
        ones.
      - A burst of more than four bad responses in consecutive cycles can go
        uncounted. ``top_faults`` logs 100% of its faults at 2%.
-   * - The home's replay check (rule 8 of ``interface.rst``) compares 4-bit
-       attempt numbers within half their range.
-     - A replayed request more than eight attempts old can be taken as new.
-       ``top_review_b`` replays only the last eight attempts.
-
-   * - The forward handler picks write-back buffer reads by lowest entry.
-     - A forward with a high entry number could wait behind a steady stream
-       of lower ones. No test has shown it.
    * - The elaboration check warns that four array reads can pass the end of
        their arrays (``bd_bank``, ``bd_bank_arb``, the RAM wrappers' row
        select).
@@ -99,11 +102,11 @@ Verification gaps
        binary.
    * - The testbench declares no cover points.
      - Coverage is measured on lines and branches only.
+   * - The home's replay rule (rule 8 of ``interface.rst``) leaves copies
+       sent before a ClusterReset to the epoch check.
+     - The epoch is two bits, so four cache resets within the 1,024-cycle
+       copy lifetime would let such a copy through. Only the reduced build's
+       64-cycle sweep makes that possible, and no test does it.
    * - The core egress reservation has no formal proof.
      - Its proof did not finish within 15 minutes at full size and was left
        out of ``make formal``.
-   * - The testbench's home model poisons a line lost to a cluster reset when
-       its transaction ends even if a PutM wrote the line after the reset.
-     - Rule 9 of ``interface.rst`` keeps such a PutM. The model is stricter
-       than the rule, so no test can pass on a stale read because of it, but
-       a test may see poison where the block's user would see data.

@@ -6,6 +6,7 @@ module bd_tb_tests
     output logic rst_n,
     output logic apb_rst_n,
     output logic por_n,
+    output logic model_por_n,
     output logic apb_psel,
     output logic apb_penable,
     output logic apb_pwrite,
@@ -204,6 +205,7 @@ module bd_tb_tests
 
   task automatic power_on();
     por_n <= 1'b0;
+    model_por_n <= 1'b0;
     rst_n <= 1'b0;
     apb_rst_n <= 1'b0;
     apb_psel <= 1'b0;
@@ -213,6 +215,7 @@ module bd_tb_tests
     apb_pwdata <= '0;
     cycles(8);
     por_n <= 1'b1;
+    model_por_n <= 1'b1;
     rst_n <= 1'b1;
     apb_rst_n <= 1'b1;
     wait_open();
@@ -748,19 +751,23 @@ module bd_tb_tests
                 "hits with 25%% RdX %0.2f per cycle, target 3.2", mixed_rate));
   endtask
 
-  task automatic test_remote_bw();
+  function automatic void show_split(string name, split_e which);
+    $display("METRIC %s_mean=%0.2f", name, split_mean(which));
+    $display("METRIC %s_max=%0d", name, split_max[which]);
+  endfunction
+
+  // Each core streams reads of lines no one holds. The rate is taken between the first and
+  // the last tenth of the lines, so the ramp at either end does not count.
+  task automatic stream_remote(int per_core, output real rate);
+    longint unsigned total;
     longint unsigned start_cycle;
-    longint unsigned start_count;
-    real rate;
-    quiet_channels();
-    fabric_lat = 60;
-    fabric_jitter = 0;
-    pool.delete();
+    longint unsigned stop_cycle;
     for (int c = 0; c < NUM_CORES; c++) stream_next[c] = {8'(c + 1), 32'h0};
-    power_on();
-    for (int c = 0; c < NUM_CORES; c++) l1_ops_left[c] = 500;
-    start_cycle = cycle;
-    start_count = responses_delivered;
+    for (int c = 0; c < NUM_CORES; c++) l1_ops_left[c] = per_core;
+    total = longint'(per_core) * NUM_CORES;
+    start_cycle = 0;
+    stop_cycle = 0;
+    timing_on = 1;
     l1_mode = MODE_STREAM;
     while (1) begin
       bit done;
@@ -768,25 +775,189 @@ module bd_tb_tests
       for (int c = 0; c < NUM_CORES; c++) if (l1_ops_left[c] != 0 || l1_busy[c] != 0) done = 0;
       if (done) break;
       @(posedge clk);
+      if (start_cycle == 0 && responses_delivered >= total / 10) start_cycle = cycle;
+      if (stop_cycle == 0 && responses_delivered >= total - total / 10) stop_cycle = cycle;
     end
-    rate = real'(responses_delivered - start_count) / real'(cycle - start_cycle);
     l1_mode = MODE_DIRECTED;
     wait_quiet();
-    begin
-      longint unsigned total;
-      int count;
-      total = 0;
-      count = 0;
-      for (int c = 0; c < NUM_CORES; c++)
-      for (int i = 0; i < l1_rsp_log[c].size(); i++) begin
-        total += longint'(l1_rsp_log[c][i].first_beat);
-        count++;
-      end
-      $display("mean first beat of a remote read: %0.1f cycles after the request, %0d round trip",
-               count == 0 ? 0.0 : real'(total) / real'(count), 2 * fabric_lat);
+    timing_on = 0;
+    rate = real'(total - 2 * (total / 10)) / real'(stop_cycle - start_cycle);
+    expect_that(responses_delivered == total, $sformatf(
+                "%0d lines delivered, %0d requested", responses_delivered, total));
+  endtask
+
+  task automatic test_remote_bw(bit reorder);
+    real rate;
+    quiet_channels();
+    if (round_trip == 0) round_trip = 120;
+    fabric_jitter = reorder ? 32 : 0;
+    fabric_in_order = !reorder;
+    pool.delete();
+    power_on();
+    stream_remote(500, rate);
+    $display("round trip %0d cycles at the ports, measured mean %0.1f over %0d reads, %0d held behind an earlier DAT",
+             round_trip, split_mean(SPLIT_TRIP), split_count[SPLIT_TRIP], trips_held);
+    show_split("remote_req_to_gets", SPLIT_REQ);
+    show_split("remote_dat_to_beat", SPLIT_DAT);
+    show_split("remote_grantack_to_req", SPLIT_ACK);
+    expect_that(split_count[SPLIT_TRIP] == 500 * NUM_CORES, $sformatf(
+                "%0d round trips measured", split_count[SPLIT_TRIP]));
+    expect_that(split_count[SPLIT_REQ] == 500 * NUM_CORES && split_count[SPLIT_DAT] == 500 * NUM_CORES,
+                "a request or a fill was not matched to its fabric message");
+    if (reorder) begin
+      $display("METRIC remote_lines_per_cycle_reorder=%0.3f", rate);
+      return;
     end
+    expect_that(trips_off == 0, $sformatf("%0d round trips differ from %0d", trips_off, round_trip));
     $display("METRIC remote_lines_per_cycle=%0.3f", rate);
     expect_that(rate >= 0.5, $sformatf("remote reads %0.3f lines per cycle, target 0.5", rate));
+  endtask
+
+  // one read at a time from an idle cluster
+  task automatic test_remote_latency();
+    longint sum;
+    int worst;
+    int count;
+    quiet_channels();
+    if (round_trip == 0) round_trip = 80;
+    fabric_jitter = 0;
+    fabric_in_order = 1;
+    power_on();
+    timing_on = 1;
+    sum = 0;
+    worst = 0;
+    count = 8;
+    for (int i = 0; i < count; i++) begin
+      int first_beat;
+      core_run(i % NUM_CORES, CMD_LOAD, line_at(i % NUM_BANKS, 40 + i, 'hE40 + i));
+      wait_quiet();
+      first_beat = l1_rsp_log[i%NUM_CORES][$].first_beat;
+      sum += first_beat;
+      if (first_beat > worst) worst = first_beat;
+    end
+    timing_on = 0;
+    expect_that(split_count[SPLIT_TRIP] == count && trips_off == 0 && trips_held == 0, $sformatf(
+                "%0d round trips measured, %0d differ from %0d, %0d held",
+                split_count[SPLIT_TRIP],
+                trips_off,
+                round_trip,
+                trips_held
+                ));
+    $display("first beat of a remote read at a %0d-cycle round trip: mean %0.1f, worst %0d cycles",
+             round_trip, real'(sum) / real'(count), worst);
+    $display("METRIC remote_first_beat_rt%0d=%0.1f", round_trip, real'(sum) / real'(count));
+    show_split("remote_req_to_gets_idle", SPLIT_REQ);
+    show_split("remote_dat_to_beat_idle", SPLIT_DAT);
+  endtask
+
+  // bad Data offered one a cycle, then every class counter and the log
+  task automatic check_dat_burst(tb_msg_t burst[$], err_class_e class_index, syndrome_e syndrome);
+    int mark;
+    int counts[NUM_ERR_CLASSES];
+    log_record_t records[$];
+    int overflow;
+    bit sent_to[line_addr_t];
+    int count;
+    count = burst.size();
+    reg_write(REG_CNT_CLEAR, 32'h1FF);
+    pop_log(records, overflow);
+    mark = dut_received.size();
+    foreach (burst[i]) begin
+      sent_to[burst[i].hdr.addr] = 1;
+      fabric_inject(burst[i]);
+    end
+    for (int waited = 0; waited < 200 && dut_received.size() < mark + count; waited++)
+      @(posedge clk);
+    expect_that(dut_received.size() == mark + count, $sformatf(
+                "%0d of %0d bad Data taken", dut_received.size() - mark, count));
+    if (dut_received.size() == mark + count)
+      $display("%0d bad Data for %s taken in %0d cycles", count, syndrome.name(),
+               dut_received_cycle[mark+count-1] - dut_received_cycle[mark] + 1);
+    cycles(100);
+    read_counters(counts);
+    $display("class counters:%s", counts_text(counts));
+    for (int c = 0; c < NUM_ERR_CLASSES; c++)
+      expect_that(counts[c] == (c == class_index ? count : 0), $sformatf(
+                  "%s burst: class %0d counted %0d, expected %0d", syndrome.name(), c, counts[c],
+                  c == class_index ? count : 0));
+    pop_log(records, overflow);
+    $display("log: %0d records, overflow %0d", records.size(), overflow);
+    expect_that(records.size() == 16 && overflow == count - 16, $sformatf(
+                "%s burst: %0d log records and overflow %0d for %0d reports, expected 16 and %0d",
+                syndrome.name(),
+                records.size(),
+                overflow,
+                count,
+                count - 16
+                ));
+    foreach (records[i])
+    expect_that(records[i].syndrome == syndrome && records[i].msg_type == MSG_DATA &&
+                    sent_to.exists(records[i].addr), $sformatf(
+                "log record %0d: %s type %0d for %s", i, records[i].syndrome.name(),
+                records[i].msg_type, hex_addr(records[i].addr)));
+  endtask
+
+  // Data for idle RAC entries, then Data with a wrong generation or grant for waiting ones
+  task automatic test_dat_burst();
+    tb_msg_t burst[$];
+    tb_msg_t requests[$];
+    int unblocks;
+    int mark;
+    quiet_channels();
+    power_on();
+    core_run(0, CMD_LOAD, line_at(1, 30, 'hF80));
+    wait_quiet();
+    unblocks = count_sent(MSG_UNBLOCK, '0, 1);
+    for (int i = 0; i < 24; i++) begin
+      req_tag_t tag;
+      tb_msg_t msg;
+      line_addr_t addr;
+      addr = line_at(i % NUM_BANKS, 31, 'hF00 + i);
+      tag = '0;
+      tag.cluster = cluster_t'(DUT_NODE);
+      tag.epoch = dut_epoch;
+      tag.entry = RAC_W'(16 + i);
+      tag.gen = GEN_W'(i);
+      msg = make_msg(MSG_DATA, HOME_NODE, DUT_NODE, addr, tag);
+      msg.hdr.grant = GRANT_E;
+      msg.data = make_line(addr, 64'hBAD0 + i);
+      burst.push_back(msg);
+    end
+    check_dat_burst(burst, ERRC_PROTOCOL, SYN_NO_ENTRY);
+    expect_that(count_sent(MSG_UNBLOCK, '0, 1) == unblocks, "a bad Data was unblocked");
+
+    // the home's Data is held while the entries wait
+    hold_message(MSG_DATA, HOME_NODE, '0, 1, 1200, NUM_CORES);
+    mark = dut_sent.size();
+    for (int c = 0; c < NUM_CORES; c++) core_do(c, CMD_LOAD, line_at(c % NUM_BANKS, 33, 'hF40 + c));
+    for (int waited = 0; waited < 400 && count_sent(MSG_GETS, '0, 1) < NUM_CORES + 1; waited++)
+      @(posedge clk);
+    for (int i = mark; i < dut_sent.size(); i++)
+      if (dut_sent[i].hdr.msg_type == MSG_GETS) requests.push_back(dut_sent[i]);
+    expect_that(requests.size() == NUM_CORES, $sformatf("%0d GetS waiting", requests.size()));
+    burst.delete();
+    for (int k = 1; k <= 3; k++)
+      foreach (requests[i]) begin
+        tb_msg_t msg;
+        msg = make_msg(MSG_DATA, HOME_NODE, DUT_NODE, requests[i].hdr.addr, requests[i].hdr.tag);
+        msg.hdr.tag.gen += GEN_W'(k);
+        msg.hdr.grant = GRANT_E;
+        msg.data = make_line(requests[i].hdr.addr, 64'hBAD0 + k);
+        burst.push_back(msg);
+      end
+    check_dat_burst(burst, ERRC_STALE, SYN_STALE_TAG);
+
+    // the right tag with a grant a GetS never takes
+    foreach (burst[i]) begin
+      burst[i].hdr.tag = requests[i%NUM_CORES].hdr.tag;
+      burst[i].hdr.grant = GRANT_M;
+    end
+    check_dat_burst(burst, ERRC_PROTOCOL, SYN_UNEXPECTED);
+    expect_that(count_sent(MSG_UNBLOCK, '0, 1) == unblocks, "a bad Data was unblocked");
+    wait_cores();
+    wait_quiet();
+    expect_that(messages_held == NUM_CORES, $sformatf("%0d Data held", messages_held));
+    reg_write(REG_CNT_CLEAR, 32'h1FF);
   endtask
 
   task automatic test_faults();
@@ -912,6 +1083,178 @@ module bd_tb_tests
     rc_mode = MODE_DIRECTED;
     wait_quiet();
     run_random(30);
+  endtask
+
+  typedef enum int {
+    DOMAIN_CACHE,
+    DOMAIN_APB,
+    DOMAIN_POR
+  } domain_e;
+
+  // a Nack that fails only the epoch check
+  function automatic tb_msg_t stale_nack(line_addr_t addr, epoch_t epoch);
+    req_tag_t tag;
+    tag = '0;
+    tag.cluster = cluster_t'(DUT_NODE);
+    tag.epoch = epoch;
+    tag.entry = RAC_W'(50);
+    return make_msg(MSG_NACK, HOME_NODE, DUT_NODE, addr, tag);
+  endfunction
+
+  task automatic drive_domain(domain_e domain, logic value);
+    case (domain)
+      DOMAIN_CACHE: rst_n <= value;
+      DOMAIN_APB: apb_rst_n <= value;
+      default: por_n <= value;
+    endcase
+  endtask
+
+  // A core request, a fabric message and an APB access are offered in the first cycle after
+  // one reset domain alone. The offers are queued at the falling edge before the release, so
+  // the models drive them from the release edge.
+  task automatic offer_after_reset(domain_e domain);
+    line_addr_t addr;
+    longint unsigned first_cycle;
+    longint unsigned nack_cycle;
+    int mark;
+    int waited;
+    bit ready;
+    bit error;
+    logic [APB_DATA_W-1:0] data;
+    epoch_t old_epoch;
+    int counts[NUM_ERR_CLASSES];
+    log_record_t records[$];
+    int overflow;
+    string name;
+    name = domain.name();
+    addr = line_at(int'(domain), 50, 'hF40 + int'(domain));
+    wait_quiet();
+    reg_write(REG_CNT_CLEAR, 32'h1FF);
+    pop_log(records, overflow);
+    old_epoch = dut_epoch;
+    mark = dut_received.size();
+
+    @(posedge clk);
+    drive_domain(domain, 1'b0);
+    if (domain == DOMAIN_CACHE) begin
+      dut_was_reset = 1;
+      cluster_acked = 0;
+    end
+    cycles(1);
+    if (domain == DOMAIN_CACHE) shadow_lose_all();
+    cycles(6);
+    @(negedge clk);
+    timing_on = 1;
+    core_do(0, CMD_LOAD, addr);
+    fabric_inject(stale_nack(addr, old_epoch + 2));
+    if (domain == DOMAIN_CACHE) l1_eager = 1;
+    @(posedge clk);
+    drive_domain(domain, 1'b1);
+    apb_release = 0;
+    apb_psel <= 1'b1;
+    apb_penable <= 1'b0;
+    apb_pwrite <= 1'b0;
+    apb_paddr <= REG_ID;
+    @(posedge clk);
+    first_cycle = cycle;
+    apb_penable <= 1'b1;
+    apb_complete(1, waited, ready, data, error);
+    expect_that(ready && !error && data == ID_VALUE, $sformatf(
+                "%s: APB read in the first cycle after the reset: PREADY %b PSLVERR %b ID %h",
+                name,
+                ready,
+                error,
+                data
+                ));
+
+    if (domain == DOMAIN_CACHE) begin
+      wait_open();
+      l1_eager = 0;
+    end
+    wait_core(0);
+    wait_quiet();
+    timing_on = 0;
+    expect_that(dut_received.size() > mark && dut_received[mark].hdr.msg_type == MSG_NACK,
+                $sformatf("%s: the stale Nack was not the first message taken", name));
+    nack_cycle = dut_received.size() > mark ? dut_received_cycle[mark] : 0;
+    $display("%s: request taken %0d cycles and fabric message %0d cycles after the reset ended",
+             name, core_req_taken[addr] - first_cycle, nack_cycle - first_cycle);
+    if (domain == DOMAIN_CACHE) begin
+      expect_that(dut_epoch == epoch_t'(old_epoch + 1), $sformatf(
+                  "%s: epoch %0d after %0d", name, dut_epoch, old_epoch));
+      expect_that(nack_cycle >= first_cycle + SWEEP_CYCLES && nack_cycle <= first_cycle +
+                      SWEEP_CYCLES + 1, $sformatf(
+                  "%s: fabric message taken %0d cycles after the reset, the sweep is %0d",
+                  name,
+                  nack_cycle - first_cycle,
+                  SWEEP_CYCLES
+                  ));
+      expect_that(core_req_taken[addr] > cluster_ack_cycle &&
+                      core_req_taken[addr] <= cluster_ack_cycle + 4, $sformatf(
+                  "%s: request taken at cycle %0d, ClusterResetAck at %0d",
+                  name,
+                  core_req_taken[addr],
+                  cluster_ack_cycle
+                  ));
+    end else begin
+      expect_that(dut_epoch == old_epoch, $sformatf(
+                  "%s: ClusterReset with epoch %0d", name, dut_epoch));
+      expect_that(nack_cycle == first_cycle, $sformatf(
+                  "%s: fabric message taken %0d cycles after the reset", name,
+                  nack_cycle - first_cycle));
+      expect_that(core_req_taken[addr] == first_cycle, $sformatf(
+                  "%s: core request taken %0d cycles after the reset",
+                  name,
+                  core_req_taken[addr] - first_cycle
+                  ));
+    end
+    reg_read(REG_STATUS, data);
+    expect_that(data[1:0] == 2'b11 && epoch_t'(data[5:4]) == dut_epoch, $sformatf(
+                "%s: STATUS %h, epoch %0d", name, data, dut_epoch));
+    read_counters(counts);
+    for (int c = 0; c < NUM_ERR_CLASSES; c++)
+      expect_that(counts[c] == (c == ERRC_STALE ? 1 : 0), $sformatf(
+                  "%s: class counters%s, expected the stale Nack only", name, counts_text(counts)));
+    pop_log(records, overflow);
+    expect_that(records.size() == 1 && overflow == 0 && records[0].syndrome == SYN_STALE_EPOCH &&
+                    records[0].addr == addr, $sformatf(
+                "%s: %0d log records, overflow %0d", name, records.size(), overflow));
+  endtask
+
+  // every reset domain alone, power-on first while the epoch is still 0
+  task automatic test_reset_ports();
+    int resets;
+    logic [APB_DATA_W-1:0] data;
+    ops = 150;
+    remote_ops = 60;
+    build_pool(pool_size, pool_conflict);
+    power_on();
+    resets = count_sent(MSG_CLRESET, '0, 1);
+    for (int c = 0; c < NUM_CORES; c++) l1_ops_left[c] = ops;
+    for (int r = 0; r < NUM_REMOTE; r++) rc_ops_left[r] = remote_ops;
+    l1_mode = MODE_RANDOM;
+    rc_mode = MODE_RANDOM;
+    cycles(200 + rnd(200));
+    por_n <= 1'b0;
+    cycles(2 + rnd(10));
+    por_n <= 1'b1;
+    cycles(200);
+    l1_mode = MODE_DIRECTED;
+    rc_mode = MODE_DIRECTED;
+    wait_quiet();
+    expect_that(count_sent(MSG_CLRESET, '0, 1) == resets, "power-on reset alone sent a ClusterReset");
+    expect_that(responses_delivered > 0, "no traffic");
+    reg_read(REG_STATUS, data);
+    expect_that(data[1:0] == 2'b11 && data[5:4] == 2'd0, $sformatf(
+                "STATUS %h after the power-on reset alone", data));
+    expect_only_classes('0);
+    read_back_pool();
+
+    quiet_channels();
+    offer_after_reset(DOMAIN_POR);
+    offer_after_reset(DOMAIN_APB);
+    offer_after_reset(DOMAIN_CACHE);
+    read_back_pool();
   endtask
 
   // testbench hooks for directed tests
@@ -1272,15 +1615,18 @@ module bd_tb_tests
     remote_unblock_delay = 0;
     core_do(0, CMD_STORE, addr);
     wait_quiet();
-    // attempts wrap, so only the last half range of them is safe from acceptance as newer
+    // every attempt is replayed, the first included
     replays.delete();
     foreach (dut_sent[i])
       if (dut_sent[i].hdr.msg_type == MSG_GETX && dut_sent[i].hdr.addr == addr)
         replays.push_back(dut_sent[i]);
     $display("GetX attempts for %s: %0d", hex_addr(addr), replays.size());
-    while (replays.size() > (1 << (ATTEMPT_W - 1))) void'(replays.pop_front());
-    replays = replays.find(item) with (item.hdr.tag.escalated);
-    expect_that(replays.size() >= 1, "the GetX never escalated");
+    expect_that(replays.size() == 1 << ATTEMPT_W, $sformatf(
+                "%0d GetX attempts, expected the last one to wait at the home", replays.size()));
+    foreach (replays[i])
+      expect_that(replays[i].hdr.tag.attempt == ATTEMPT_W'(i), $sformatf(
+                  "GetX %0d has attempt %0d", i, replays[i].hdr.tag.attempt));
+    expect_that(replays[$].hdr.tag.escalated, "the GetX never escalated");
     remote_unblock_delay = 800;
     remote_do(1, CMD_LOAD, addr);
     cycles(100);
@@ -1296,6 +1642,50 @@ module bd_tb_tests
     core_run(2, CMD_LOAD, addr);
     wait_quiet();
     reg_write(REG_ESC_THRESHOLD, 32'h4);
+    replay_wrapped_generations();
+  endtask
+
+  // One core reuses each of its IDs at once, so its RAC entries wrap their generations
+  // faster than the fabric lifetime. Every GetS is copied to the home at the latest cycle
+  // the fabric allows.
+  task automatic replay_wrapped_generations();
+    int mark;
+    int copies;
+    int dropped;
+    int waits;
+    int saved_lat;
+    int saved_jitter;
+    saved_lat = fabric_lat;
+    saved_jitter = fabric_jitter;
+    fabric_lat = 4;
+    fabric_jitter = 0;
+    quiet_channels();
+    mark = dut_sent.size();
+    copies = 0;
+    dropped = home_faults_dropped;
+    waits = home_wrap_wait_cycles;
+    stream_next[0] = {8'hB0, 32'h0};
+    l1_ops_left[0] = 24 * 8;
+    l1_mode = MODE_STREAM;
+    while (l1_ops_left[0] != 0 || l1_busy[0] != 0 || mark < dut_sent.size()) begin
+      for (; mark < dut_sent.size(); mark++)
+      if (dut_sent[mark].hdr.msg_type == MSG_GETS) begin
+        home_inject(dut_sent[mark], 3, int'(dut_sent_cycle[mark] + FABRIC_LIFETIME - cycle));
+        copies++;
+      end
+      @(posedge clk);
+    end
+    l1_mode = MODE_DIRECTED;
+    fabric_lat = saved_lat;
+    fabric_jitter = saved_jitter;
+    cycles(FABRIC_LIFETIME + 8);
+    wait_quiet();
+    $display("%0d GetS copied at the fabric lifetime, generation wraps waited %0d cycles", copies,
+             home_wrap_wait_cycles - waits);
+    expect_that(copies >= 24 * 8, $sformatf("%0d GetS copied", copies));
+    expect_that(home_wrap_wait_cycles > waits, "no generation wrapped within the fabric lifetime");
+    expect_that(home_faults_dropped - dropped == copies && home_faults_taken == 0, $sformatf(
+                "home dropped %0d of %0d GetS copies", home_faults_dropped - dropped, copies));
   endtask
 
   // a ClusterReset held in the fabric, a duplicate of it, and a resend after a cache reset
@@ -1638,7 +2028,9 @@ module bd_tb_tests
     SEEN_CORE_WBACK,
     SEEN_CORE_DATA,
     SEEN_FORWARD,
-    SEEN_WBACK
+    SEEN_WBACK,
+    SEEN_CORE_REQ,
+    SEEN_GRANTACK
   } seen_kind_e;
 
   typedef struct {
@@ -1701,12 +2093,16 @@ module bd_tb_tests
                     tb.core_srsp_addr[c], int'(tb.core_srsp_tag[c]),
                     {tb.core_srsp_data[c], srsp_beat0[c]});
             end
+            SRSP_GRANTACK:
+            see(SEEN_GRANTACK, c, tb.core_srsp_addr[c], int'(tb.core_srsp_id[c]), '0);
             default: ;
           endcase
         end
+        if (tb.core_req_valid[c] && tb.core_req_ready[c])
+          see(SEEN_CORE_REQ, c, tb.core_req_addr[c], int'(tb.core_req_id[c]), '0);
         if (tb.core_rsp_valid[c] && tb.core_rsp_ready[c] && !tb.core_rsp_beat[c])
           see(tb.core_rsp_op[c] == RSP_WBACK ? SEEN_CORE_WBACK : SEEN_CORE_DATA, c,
-              tb.core_rsp_addr[c], 0, '0);
+              tb.core_rsp_addr[c], int'(tb.core_rsp_poison[c]), '0);
       end
       if (tb.fab_fwd_in_valid && tb.fab_fwd_in_ready) see_fabric(SEEN_FORWARD, tb.fab_fwd_in_msg);
       if (tb.fab_rsp_in_valid && tb.fab_rsp_in_ready) begin
@@ -2557,6 +2953,666 @@ module bd_tb_tests
     reset_stale_request(1);
   endtask
 
+  // remote fills met by a reused ID, a full response buffer, a full write-back buffer,
+  // stale or bad answers and poison
+  localparam int PINNED_ID = 5;
+
+  function automatic int seen_cycle(seen_kind_e kind, int core, line_addr_t addr,
+                                    longint unsigned from = 0);
+    int index;
+    index = seen_index(kind, core, addr, from);
+    return index < 0 ? -1 : int'(port_seen[index].cycle);
+  endfunction
+
+  function automatic int first_seen_after(seen_kind_e kind, longint unsigned from);
+    foreach (port_seen[i]) if (port_seen[i].kind == kind && port_seen[i].cycle >= from) return i;
+    return -1;
+  endfunction
+
+  function automatic int sent_cycle(msg_type_e msg_type, line_addr_t addr, int from = 0);
+    int index;
+    index = sent_index(msg_type, addr, from);
+    return index < 0 ? -1 : int'(dut_sent_cycle[index]);
+  endfunction
+
+  function automatic int received_cycle(msg_type_e msg_type, line_addr_t addr);
+    int index;
+    index = last_received(msg_type, addr);
+    return index < 0 ? -1 : int'(dut_received_cycle[index]);
+  endfunction
+
+  function automatic int last_sent(msg_type_e msg_type, line_addr_t addr);
+    for (int i = dut_sent.size() - 1; i >= 0; i--)
+    if (dut_sent[i].hdr.msg_type == msg_type && dut_sent[i].hdr.addr == addr) return i;
+    return -1;
+  endfunction
+
+  task automatic wait_received(msg_type_e msg_type, line_addr_t addr, int limit);
+    for (int waited = 0; waited < limit && last_received(msg_type, addr) < 0; waited++)
+      @(posedge clk);
+    if (last_received(msg_type, addr) < 0)
+      fail(test_name, $sformatf(
+           "no %s for %s reached the cluster within %0d cycles", msg_type.name(), hex_addr(addr),
+           limit));
+  endtask
+
+  task automatic wait_held(msg_type_e msg_type, int src, line_addr_t addr, int limit,
+                           output tb_msg_t msg);
+    bit found;
+    found = 0;
+    for (int waited = 0; waited < limit && !found; waited++) begin
+      found = held_message(msg_type, src, DUT_NODE, addr, msg);
+      if (!found) @(posedge clk);
+    end
+    if (!found)
+      fail(test_name, $sformatf("no %s for %s held within %0d cycles", msg_type.name(), hex_addr(addr
+           ), limit));
+  endtask
+
+  // a copy straight onto the cluster's port, with the CRC it carries
+  function automatic void inject_as_is(tb_msg_t msg, int fault);
+    msg.fault = fault;
+    msg.due   = cycle;
+    bag[DUT_NODE][msg.vnet].push_back(msg);
+  endfunction
+
+  // The CRC is left as sent, so the copy fails the port check.
+  function automatic tb_msg_t bad_crc_copy(tb_msg_t msg);
+    msg.data[17]  ^= 1'b1;
+    msg.data[300] ^= 1'b1;
+    return msg;
+  endfunction
+
+  function automatic int poison_held(int src, line_addr_t addr);
+    int count;
+    count = 0;
+    for (int i = 0; i < bag[DUT_NODE][VNET_DAT].size(); i++)
+    if (bag[DUT_NODE][VNET_DAT][i].hdr.msg_type == MSG_DATA &&
+          int'(bag[DUT_NODE][VNET_DAT][i].hdr.src) == src &&
+          bag[DUT_NODE][VNET_DAT][i].hdr.addr == addr && bag[DUT_NODE][VNET_DAT][i].due > cycle) begin
+      bag[DUT_NODE][VNET_DAT][i].poison = 1'b1;
+      bag[DUT_NODE][VNET_DAT][i].crc = msg_crc(bag[DUT_NODE][VNET_DAT][i]);
+      count++;
+    end
+    return count;
+  endfunction
+
+  // lines the L2 holds dirty with no L1 copy
+  task automatic make_resident(line_addr_t lines[$], int core);
+    foreach (lines[i]) begin
+      core_do(core, CMD_STORE, lines[i]);
+      core_do(core, CMD_EVICT, lines[i]);
+    end
+    wait_quiet();
+  endtask
+
+  // The core stops taking responses and its hits fill its response buffer.
+  task automatic fill_rsp_buffer(int core, line_addr_t hits[$]);
+    int taken;
+    rsp_hold[core] = 1;
+    foreach (hits[i]) core_do(core, CMD_LOAD, hits[i]);
+    taken = 0;
+    for (int waited = 0; waited < 300 && taken < hits.size(); waited++) begin
+      @(posedge clk);
+      taken = 0;
+      foreach (hits[i]) if (seen_index(SEEN_CORE_REQ, core, hits[i]) >= 0) taken++;
+    end
+    expect_that(taken == hits.size(), $sformatf(
+                "l1_%0d: %0d of %0d hits taken", core, taken, hits.size()));
+    cycles(30);
+  endtask
+
+  // The reader merges on the owner's miss and then fills its response buffer. The owner's
+  // ID reads the second line once the Data for the first has arrived.
+  task automatic merge_then_reuse(int owner, int reader, line_addr_t first, line_addr_t second,
+                                  line_addr_t hits[$], output longint unsigned data_at);
+    hold_message(MSG_DATA, HOME_NODE, first, 0, HOLD_FOREVER, 1);
+    core_do(owner, CMD_LOAD, first);
+    wait_for_sent(MSG_GETS, first, 1, 300);
+    core_do(reader, CMD_LOAD, first);
+    cycles(20);
+    fill_rsp_buffer(reader, hits);
+    core_do(owner, CMD_LOAD, second);
+    expect_that(release_from(MSG_DATA, HOME_NODE, DUT_NODE, first, 0) == 1,
+                "the home's Data was not held");
+    wait_received(MSG_DATA, first, 400);
+    data_at = cycle;
+    for (int waited = 0; waited < 300 && seen_index(SEEN_CORE_REQ, owner, second) < 0; waited++)
+      @(posedge clk);
+  endtask
+
+  function automatic void hammer(int core, line_addr_t first, line_addr_t second, int count);
+    for (int i = 0; i < count; i++) begin
+      core_do(core, CMD_LOAD, first);
+      core_do(core, CMD_LOAD, second);
+      core_do(core, CMD_EVICT, first);
+      core_do(core, CMD_EVICT, second);
+    end
+  endfunction
+
+  function automatic bit same_entry(line_addr_t first, line_addr_t second);
+    int a;
+    int b;
+    a = last_sent(MSG_GETS, first);
+    b = last_sent(MSG_GETS, second);
+    return a >= 0 && b >= 0 && dut_sent[a].hdr.tag.entry == dut_sent[b].hdr.tag.entry;
+  endfunction
+
+  // A FwdGetX for a line the cluster dropped clean reaches the cluster around the cycle the
+  // owner's ID misses on that line, while the fill of the ID's previous miss is held in its
+  // bank by passes to the same set.
+  task automatic test_remote_reuse_forward();
+    line_addr_t dropped[$];
+    line_addr_t spin[$];
+    quiet_channels();
+    fabric_jitter = 0;
+    power_on();
+    port_watch = 1;
+
+    // clean lines pushed out of the L2 by fillers that stay in the L1s
+    for (int half = 0; half < 2; half++) begin
+      for (int i = 0; i < 8; i++) begin
+        line_addr_t addr;
+        addr = line_at(2, 91 + half, 'h300 + 8 * half + i);
+        dropped.push_back(addr);
+        core_run(0, CMD_LOAD, addr);
+        core_run(0, CMD_EVICT, addr);
+      end
+      for (int i = 0; i < NUM_WAYS; i++)
+        core_do(1 + i % (NUM_CORES - 1), CMD_LOAD, line_at(2, 91 + half, 'h340 + 16 * half + i));
+      wait_quiet();
+    end
+    expect_that(count_sent(MSG_PUTM, '0, 1) == 0, "a clean line was written back");
+
+    for (int i = 0; i < 10; i++) spin.push_back(line_at(1, 90, 'h3C0 + i));
+    make_resident(spin, 7);
+
+    l1_id_pick[0] = PINNED_ID;
+    foreach (dropped[k]) begin
+      line_addr_t first;
+      tb_msg_t held;
+      longint unsigned data_at;
+      longint unsigned begin_at;
+      int forward_at;
+      int mark;
+      first = line_at(1, 90, 'h380 + k);
+      hold_message(MSG_FWDGETX, HOME_NODE, dropped[k], 0, HOLD_FOREVER, 1);
+      remote_do(0, CMD_STORE, dropped[k]);
+      wait_held(MSG_FWDGETX, HOME_NODE, dropped[k], 300, held);
+
+      // the ID's next request goes out right after its GrantAck
+      begin_at = cycle;
+      mark = dut_sent.size();
+      core_do(0, CMD_LOAD, first);
+      core_do(0, CMD_LOAD, dropped[k]);
+      for (int c = 2; c < 7; c++) hammer(c, spin[2*(c-2)], spin[2*(c-2)+1], 12);
+      wait_received(MSG_DATA, first, 400);
+      data_at = cycle;
+      cycles(k);
+      expect_that(release_from(MSG_FWDGETX, HOME_NODE, DUT_NODE, dropped[k], 0) == 1,
+                  "the FwdGetX was not held");
+      wait_core(0);
+      wait_quiet();
+
+      forward_at = received_cycle(MSG_FWDGETX, dropped[k]);
+      $display(
+          "offset %0d: Data for %s taken at %0d, beat 0 at %0d, GrantAck at %0d, next request taken at %0d, its GetS at %0d, FwdGetX taken at %0d, NackSD at %0d",
+          k, hex_addr(first), data_at, seen_cycle(SEEN_CORE_DATA, 0, first), seen_cycle(
+          SEEN_GRANTACK, 0, first), seen_cycle(SEEN_CORE_REQ, 0, dropped[k], begin_at),
+          sent_cycle(MSG_GETS, dropped[k], mark), forward_at, sent_cycle(MSG_NACKSD, dropped[k]));
+      expect_that(same_entry(first, dropped[k]), "the two misses did not use one RAC entry");
+      expect_that(received_for(MSG_FWDGETX, dropped[k]) == 1 &&
+                      count_sent(MSG_NACKSD, dropped[k], 0) == 1, $sformatf(
+                  "%s: %0d FwdGetX, %0d NackSD", hex_addr(dropped[k]), received_for(
+                  MSG_FWDGETX, dropped[k]), count_sent(MSG_NACKSD, dropped[k], 0)));
+      expect_that(get_state(0, dropped[k]) != CL_I, "the reused ID's read did not complete");
+      core_run(0, CMD_EVICT, first);
+      if (errors > 0) break;
+    end
+    l1_id_pick[0] = -1;
+    foreach (dropped[k]) remote_do(1, CMD_LOAD, dropped[k]);
+    wait_quiet();
+  endtask
+
+  // A reader merged on a fill cannot be served because its core's response buffer is full.
+  // The owner's ID misses again and a third core reads the new line.
+  task automatic test_remote_merge_full_buffer();
+    line_addr_t hits[$];
+    quiet_channels();
+    fabric_jitter = 0;
+    power_on();
+    port_watch = 1;
+    for (int round = 0; round < 4; round++) begin
+      line_addr_t first;
+      line_addr_t second;
+      longint unsigned data_at;
+      longint unsigned released_at;
+      hits.delete();
+      for (int i = 0; i < RSP_LINES; i++) hits.push_back(line_at(i % 2 ? 2 : 0, 210 + i, 'h500 + 8 * round + i));
+      make_resident(hits, 6);
+      first  = line_at(1, 100 + round, 'h540 + round);
+      second = line_at(3, 104 + round, 'h560 + round);
+      l1_id_pick[0] = PINNED_ID;
+
+      merge_then_reuse(0, 1, first, second, hits, data_at);
+
+      // core 2 reads the ID's new line
+      cycles(2 * round);
+      core_do(2, CMD_LOAD, second);
+      cycles(150);
+      released_at = cycle;
+      rsp_hold[1] = 0;
+      wait_cores();
+      wait_quiet();
+      l1_id_pick[0] = -1;
+
+      $display(
+          "round %0d: Data for %s taken at %0d, owner's beat 0 at %0d, GrantAck at %0d, next request taken at %0d, its GetS at %0d, core 2's request at %0d, reader's buffer freed at %0d, reader's beat 0 at %0d, core 2's beat 0 at %0d",
+          round, hex_addr(first), data_at, seen_cycle(SEEN_CORE_DATA, 0, first), seen_cycle(
+          SEEN_GRANTACK, 0, first), seen_cycle(SEEN_CORE_REQ, 0, second), sent_cycle(
+          MSG_GETS, second), seen_cycle(SEEN_CORE_REQ, 2, second), released_at, seen_cycle(
+          SEEN_CORE_DATA, 1, first), seen_cycle(SEEN_CORE_DATA, 2, second));
+      expect_that(count_sent(MSG_GETS, first, 0) == 1, "core 1's read did not merge");
+      expect_that(same_entry(first, second), "the two misses did not use one RAC entry");
+      expect_that(get_state(1, first) == CL_S && get_state(0, second) != CL_I &&
+                      get_state(2, second) != CL_I, "a read did not complete");
+      core_run(1, CMD_EVICT, first);
+      core_run(0, CMD_EVICT, first);
+      if (errors > 0) break;
+    end
+  endtask
+
+  // a miss whose dirty victim waits for a write-back buffer entry when its Data arrives
+  task automatic test_remote_victim_wbb_full();
+    line_addr_t dirty[$];
+    line_addr_t owned[$];
+    line_addr_t fresh;
+    int loads;
+    int victim;
+    int index;
+    int freed;
+    longint unsigned data_at;
+    longint unsigned released_at;
+    longint unsigned freed_at;
+    power_on();
+    port_watch = 1;
+    for (int i = 0; i < NUM_WAYS; i++) dirty.push_back(line_at(2, 72, 'h700 + i));
+    make_resident(dirty, 5);
+
+    // core 3 holds a whole set of another bank in M
+    for (int i = 0; i < NUM_WAYS; i++) begin
+      owned.push_back(line_at(1, 73, 'h740 + i));
+      core_do(3, CMD_STORE, owned[i]);
+    end
+    wait_quiet();
+
+    // sixteen dirty victims fill the write-back buffer, which stays full
+    hold_message(MSG_PUTM, DUT_NODE, '0, 1, HOLD_FOREVER, -1);
+    hold_message(MSG_WBACK, HOME_NODE, '0, 1, HOLD_FOREVER, -1);
+    loads = 0;
+    while (count_sent(MSG_PUTM, '0, 1) < NUM_WBB && loads < 3 * NUM_WAYS) begin
+      core_run(loads % NUM_CORES, CMD_LOAD, line_at(2, 72, 'h780 + loads));
+      loads++;
+    end
+    cycles(50);
+    expect_that(count_sent(MSG_PUTM, '0, 1) == NUM_WBB, $sformatf(
+                "%0d PutM, expected %0d", count_sent(MSG_PUTM, '0, 1), NUM_WBB));
+
+    // the miss's victim is one of core 3's lines
+    fresh = line_at(1, 73, 'h760);
+    core_do(3, CMD_LOAD, fresh);
+    wait_received(MSG_DATA, fresh, 500);
+    data_at = cycle;
+    cycles(300);
+    victim = -1;
+    foreach (owned[i]) if (seen_index(SEEN_SNOOP_INV, 3, owned[i]) >= 0) victim = i;
+    expect_that(victim >= 0, "no back-invalidation of core 3's lines");
+    expect_that(get_state(3, fresh) == CL_I && seen_index(SEEN_CORE_DATA, 3, fresh) < 0,
+                "the line was given to the core while its dirty victim had no buffer entry");
+    expect_that(count_sent(MSG_PUTM, '0, 1) == NUM_WBB, "a PutM left a full buffer");
+
+    // the buffer drains
+    released_at = cycle;
+    stop_holding(MSG_PUTM, DUT_NODE);
+    stop_holding(MSG_WBACK, HOME_NODE);
+    freed = release_held(MSG_PUTM, HOME_NODE, '0, 1) + release_held(MSG_WBACK, DUT_NODE, '0, 1);
+    wait_core(3);
+    wait_quiet();
+    index = first_seen_after(SEEN_WBACK, released_at);
+    freed_at = index >= 0 ? port_seen[index].cycle : cycle;
+    $display(
+        "Data for %s taken at %0d, buffer full since %0d PutM, released %0d held messages at %0d, first WbAck at %0d, victim %s PutM at %0d, beat 0 at %0d",
+        hex_addr(fresh), data_at, NUM_WBB, freed, released_at, freed_at, victim >= 0 ? hex_addr(
+        owned[victim]) : "none", victim >= 0 ? sent_cycle(MSG_PUTM, owned[victim]) : -1,
+        seen_cycle(SEEN_CORE_DATA, 3, fresh));
+    expect_that(get_state(3, fresh) != CL_I, "the miss did not complete");
+    expect_that(seen_cycle(SEEN_CORE_DATA, 3, fresh) > int'(freed_at),
+                "the line reached the core before a buffer entry was free");
+    if (victim >= 0) begin
+      index = sent_index(MSG_PUTM, owned[victim], 0);
+      expect_that(index >= 0 && dut_sent_cycle[index] > released_at, $sformatf(
+                  "no PutM for the victim %s after the buffer drained", hex_addr(owned[victim])));
+    end
+    foreach (owned[i]) remote_do(i % NUM_REMOTE, CMD_LOAD, owned[i]);
+    foreach (dirty[i]) remote_do(i % NUM_REMOTE, CMD_LOAD, dirty[i]);
+    wait_quiet();
+    foreach (owned[i]) core_do(i % NUM_CORES, CMD_LOAD, owned[i]);
+    wait_quiet();
+  endtask
+
+  // old and bad Data answers for an entry whose next request is out
+  task automatic test_remote_stale_data();
+    line_addr_t addr;
+    line_addr_t next;
+    line_addr_t hits[$];
+    tb_msg_t old;
+    tb_msg_t held;
+    int counts[NUM_ERR_CLASSES];
+    int bad_crc;
+    int stale;
+    longint unsigned data_at;
+    longint unsigned released_at;
+    quiet_channels();
+    fabric_jitter = 0;
+    power_on();
+    port_watch = 1;
+    reg_write(REG_CNT_CLEAR, 32'h1FF);
+    bad_crc = 0;
+    stale = 0;
+    l1_id_pick[4] = PINNED_ID;
+
+    // the entry reads a line, loses it to cluster 1 and reads it again
+    addr = line_at(0, 110, 'h900);
+    core_run(4, CMD_LOAD, addr);
+    old = dut_received[last_received(MSG_DATA, addr)];
+    remote_run(0, CMD_STORE, addr);
+    remote_run(0, CMD_EVICT, addr);
+    wait_quiet();
+    hold_message(MSG_DATA, HOME_NODE, addr, 0, 300, 1);
+    core_do(4, CMD_LOAD, addr);
+    wait_for_sent(MSG_GETS, addr, 2, 300);
+    wait_held(MSG_DATA, HOME_NODE, addr, 100, held);
+    expect_that(held.hdr.tag.entry == old.hdr.tag.entry && held.hdr.tag.gen != old.hdr.tag.gen,
+                $sformatf("old %s, new %s", msg_text(old), msg_text(held)));
+
+    // a copy of the previous Data, then a copy of the new one with a bad CRC
+    inject_as_is(old, 2);
+    stale++;
+    cycles(40);
+    expect_that(get_state(4, addr) == CL_I, "the previous request's Data answered the new one");
+    inject_as_is(bad_crc_copy(held), 1);
+    bad_crc++;
+    cycles(40);
+    expect_that(get_state(4, addr) == CL_I, "a Data with a bad CRC answered the request");
+    $display("%s: Data of generation %0d and a bad CRC copy of generation %0d sent while generation %0d waits",
+             hex_addr(addr), old.hdr.tag.gen, held.hdr.tag.gen, held.hdr.tag.gen);
+    void'(release_from(MSG_DATA, HOME_NODE, DUT_NODE, addr, 0));
+    wait_core(4);
+    wait_quiet();
+
+    // the same while a reader of the previous fill waits with a full response buffer
+    for (int i = 0; i < RSP_LINES; i++) hits.push_back(line_at(i % 2 ? 2 : 3, 220 + i, 'h940 + i));
+    make_resident(hits, 6);
+    addr = line_at(1, 111, 'h980);
+    next = line_at(2, 112, 'h9C0);
+    merge_then_reuse(4, 5, addr, next, hits, data_at);
+    cycles(10);
+    held = dut_received[last_received(MSG_DATA, addr)];
+    inject_as_is(bad_crc_copy(held), 1);
+    bad_crc++;
+    cycles(20);
+    inject_as_is(old, 3);
+    stale++;
+    cycles(40);
+    released_at = cycle;
+    rsp_hold[5] = 0;
+    wait_cores();
+    wait_quiet();
+    $display("%s: bad CRC copy and an old Data of the entry sent while core 5 waits to be served, next request taken at %0d, its GetS at %0d, core 5 served at %0d after taking responses again at %0d",
+             hex_addr(addr), seen_cycle(SEEN_CORE_REQ, 4, next), sent_cycle(MSG_GETS, next),
+             seen_cycle(SEEN_CORE_DATA, 5, addr), released_at);
+    l1_id_pick[4] = -1;
+    expect_that(get_state(5, addr) == CL_S && get_state(4, next) != CL_I, "a read did not complete");
+
+    read_counters(counts);
+    $display("class counters:%s", counts_text(counts));
+    expect_that(counts[ERRC_INTEGRITY] == bad_crc, $sformatf(
+                "%0d CRC errors counted, %0d sent", counts[ERRC_INTEGRITY], bad_crc));
+    expect_that(counts[ERRC_STALE] + counts[ERRC_PROTOCOL] == stale, $sformatf(
+                "%0d stale and protocol errors counted for %0d old Data", counts[ERRC_STALE] + counts[
+                ERRC_PROTOCOL], stale));
+    expect_only_classes(8'h15);
+    remote_run(1, CMD_LOAD, addr);
+    core_run(2, CMD_LOAD, next);
+  endtask
+
+  // poisoned Data for a fill with a merged reader, on the direct path and through the engine
+  task automatic test_remote_poison_merge();
+    line_addr_t hits[$];
+    quiet_channels();
+    fabric_jitter = 0;
+    poison_ok = 1;
+    power_on();
+    port_watch = 1;
+    for (int i = 0; i < RSP_LINES; i++) hits.push_back(line_at(i % 2 ? 2 : 3, 230 + i, 'hA00 + i));
+    make_resident(hits, 6);
+    for (int round = 0; round < 2; round++) begin
+      line_addr_t addr;
+      int index;
+      addr = line_at(1, 120 + round, 'hA40 + round);
+      hold_message(MSG_DATA, HOME_NODE, addr, 0, HOLD_FOREVER, 1);
+      core_do(0, CMD_LOAD, addr);
+      wait_for_sent(MSG_GETS, addr, 1, 300);
+      core_do(1, CMD_LOAD, addr);
+      cycles(20);
+      if (round == 1) fill_rsp_buffer(0, hits);
+      expect_that(poison_held(HOME_NODE, addr) == 1, "the home's Data was not held");
+      void'(release_from(MSG_DATA, HOME_NODE, DUT_NODE, addr, 0));
+      wait_received(MSG_DATA, addr, 100);
+      cycles(40);
+      rsp_hold[0] = 0;
+      wait_cores();
+      wait_quiet();
+      $display("round %0d, %s: poisoned Data taken at %0d, owner's beat 0 at %0d (%s), reader's at %0d",
+               round, hex_addr(addr), received_cycle(MSG_DATA, addr), seen_cycle(
+               SEEN_CORE_DATA, 0, addr), round == 1 ? "buffer full" : "buffer empty",
+               seen_cycle(SEEN_CORE_DATA, 1, addr));
+      expect_that(count_sent(MSG_GETS, addr, 0) == 1, "the reader did not merge");
+      for (int c = 0; c < 2; c++) begin
+        index = seen_index(SEEN_CORE_DATA, c, addr);
+        expect_that(get_state(c, addr) == CL_S && index >= 0 && port_seen[index].snoop_tag == 1,
+                    $sformatf("l1_%0d: %s, beat 0 %s", c, get_state(c, addr).name(),
+                              index >= 0 && port_seen[index].snoop_tag == 1 ? "poisoned" : "clean"));
+      end
+
+      // hits after the fill, from a core that had no copy
+      for (int c = 2; c < 4; c++) begin
+        core_run(c, CMD_LOAD, addr);
+        expect_that(l1_last_poison[c] == 2'b11, $sformatf(
+                    "hit by l1_%0d: beats poisoned %b", c, l1_last_poison[c]));
+        core_run(c, CMD_EVICT, addr);
+      end
+      core_run(0, CMD_EVICT, addr);
+      core_run(1, CMD_EVICT, addr);
+      core_run(4, CMD_LOAD, addr);
+      expect_that(l1_last_poison[4] == 2'b11, $sformatf(
+                  "hit with no L1 copy left: beats poisoned %b", l1_last_poison[4]));
+
+      // a forward takes the line out of the cluster
+      remote_run(round, CMD_LOAD, addr);
+      wait_quiet();
+      index = last_sent(MSG_DATA, addr);
+      expect_that(index >= 0 && dut_sent[index].poison, "the Data for the forward is not poisoned");
+    end
+    $display("poisoned beats at the L1s %0d, poisoned lines sent %0d", l1_poisoned_beats,
+             dut_poisoned_lines);
+  endtask
+
+  // a Data that fails its CRC, ahead of the original, which the fabric still delivers
+  task automatic test_remote_corrupt_data();
+    line_addr_t addr;
+    tb_msg_t held;
+    int counts[NUM_ERR_CLASSES];
+    log_record_t records[$];
+    int overflow;
+    int copies;
+    quiet_channels();
+    power_on();
+    port_watch = 1;
+    reg_write(REG_CNT_CLEAR, 32'h1FF);
+    copies = 0;
+    for (int round = 0; round < NUM_BANKS; round++) begin
+      int waited;
+      int bad_at;
+      addr = line_at(round, 130, 'hB00 + round);
+      hold_message(MSG_DATA, HOME_NODE, addr, 0, 400, 1);
+      core_do(round, CMD_LOAD, addr);
+      wait_held(MSG_DATA, HOME_NODE, addr, 300, held);
+      inject_as_is(bad_crc_copy(held), 1);
+      copies++;
+      cycles(100);
+      expect_that(get_state(round, addr) == CL_I, "a Data with a bad CRC answered the request");
+      wait_core(round);
+      waited = seen_cycle(SEEN_CORE_DATA, round, addr) - seen_cycle(SEEN_CORE_REQ, round, addr);
+      bad_at = -1;
+      foreach (dut_received[i])
+        if (dut_received[i].fault == 1 && dut_received[i].hdr.addr == addr) bad_at = int'(dut_received_cycle[i]);
+      $display("%s: bad copy taken at %0d, the original at %0d, request served after %0d cycles",
+               hex_addr(addr), bad_at, received_cycle(MSG_DATA, addr), waited);
+      expect_that(waited > 0 && waited <= req_bound, $sformatf(
+                  "request served after %0d cycles", waited));
+      remote_run(round % NUM_REMOTE, CMD_STORE, addr);
+    end
+    wait_quiet();
+    read_counters(counts);
+    $display("class counters:%s", counts_text(counts));
+    expect_that(counts[ERRC_INTEGRITY] == copies, $sformatf(
+                "%0d CRC errors counted, %0d sent", counts[ERRC_INTEGRITY], copies));
+    expect_only_classes(8'h01);
+    pop_log(records, overflow);
+    expect_that(records.size() == copies && overflow == 0, $sformatf(
+                "%0d log records, overflow %0d", records.size(), overflow));
+    foreach (records[i])
+    expect_that(records[i].syndrome == SYN_CRC, $sformatf(
+                "log record %0d: %s", i, records[i].syndrome.name()));
+  endtask
+
+  // a write-back of a core with a full response buffer, in a bank kept busy by other cores' hits
+  task automatic test_wb_busy_bank();
+    line_addr_t hits[$];
+    line_addr_t line;
+    longint unsigned start;
+    longint unsigned released_at;
+    longint unsigned delivered;
+    int written;
+    int acked;
+    quiet_channels();
+    pool.delete();
+    for (int i = 0; i < 8 * NUM_CORES; i++) pool.push_back(line_at(2, 100 + i, 'hC00 + i));
+    power_on();
+    port_watch = 1;
+    foreach (pool[i]) begin
+      core_do(i % NUM_CORES, CMD_STORE, pool[i]);
+      core_do(i % NUM_CORES, CMD_EVICT, pool[i]);
+    end
+    for (int i = 0; i < RSP_LINES; i++) hits.push_back(line_at(i % 2 ? 1 : 3, 240 + i, 'hC40 + i));
+    make_resident(hits, 5);
+    line = line_at(2, 180, 'hC80);
+    core_run(0, CMD_STORE, line);
+    wait_quiet();
+
+    // core 0's buffer is full when its write-back reaches the bank, which the others keep busy
+    fill_rsp_buffer(0, hits);
+    core_do(0, CMD_EVICT, line);
+    cycles(2);
+    for (int c = 1; c < NUM_CORES; c++) l1_ops_left[c] = 1_000_000;
+    l1_ops_left[0] = 0;
+    start = cycle;
+    delivered = responses_delivered;
+    l1_mode = MODE_STREAM;
+    cycles(100);
+    released_at = cycle;
+    rsp_hold[0] = 0;
+    for (int waited = 0; waited < req_bound + 100 && (l1_wb[0] != 0 || l1_busy[0] != 0); waited++)
+      @(posedge clk);
+    cycles(200);
+    delivered = responses_delivered - delivered;
+    for (int c = 1; c < NUM_CORES; c++) l1_ops_left[c] = 0;
+    for (int waited = 0; waited < 2000; waited++) begin
+      bit idle;
+      idle = 1;
+      for (int c = 1; c < NUM_CORES; c++) if (l1_busy[c] != 0) idle = 0;
+      if (idle) break;
+      @(posedge clk);
+    end
+    l1_mode = MODE_DIRECTED;
+    wait_quiet();
+
+    written = seen_cycle(SEEN_WBDATA, 0, line);
+    acked = seen_cycle(SEEN_CORE_WBACK, 0, line);
+    $display(
+        "WbData taken at %0d, core 0 takes responses again at %0d, WbAck at %0d, %0d hits of other cores served in the %0d cycles of their stream, %0.2f a cycle",
+        written, released_at, acked, delivered, cycle - start, real'(delivered) / real'(cycle - start));
+    foreach (hits[i])
+      $display("hit %s: beat 0 at %0d, GrantAck at %0d", hex_addr(hits[i]), seen_cycle(
+               SEEN_CORE_DATA, 0, hits[i]), seen_cycle(SEEN_GRANTACK, 0, hits[i]));
+    expect_that(written >= 0 && written < int'(released_at), "the WbData was not taken before the wait");
+    expect_that(acked >= 0 && acked - written <= req_bound, $sformatf(
+                "WbAck %0d cycles after the WbData", acked - written));
+    foreach (hits[i]) begin
+      int ack;
+      ack = seen_cycle(SEEN_GRANTACK, 0, hits[i]);
+      expect_that(ack >= 0 && ack - int'(released_at) <= req_bound, $sformatf(
+                  "GrantAck for %s %0d cycles after the buffer freed", hex_addr(hits[i]), ack - int'(
+                  released_at)));
+    end
+    remote_run(0, CMD_LOAD, line);
+  endtask
+
+  // one core streams hits to bank 0 on seven IDs while its eighth request goes to bank 3
+  task automatic test_hit_other_bank();
+    line_addr_t near[$];
+    line_addr_t far[$];
+    int asked;
+    int served;
+    longint unsigned delivered;
+    quiet_channels();
+    power_on();
+    port_watch = 1;
+    for (int i = 0; i < 7; i++) near.push_back(line_at(0, 150 + i, 'hD00 + i));
+    for (int i = 0; i < 3; i++) far.push_back(line_at(3, 160 + i, 'hD40 + i));
+    make_resident(near, 2);
+    make_resident(far, 2);
+    foreach (far[k]) begin
+      cmd_t cmd;
+      foreach (near[i]) core_do(0, CMD_LOAD, near[i]);
+      for (int round = 0; round < 600; round++)
+        foreach (near[i]) begin
+          core_do(0, CMD_EVICT, near[i]);
+          core_do(0, CMD_LOAD, near[i]);
+        end
+      cmd.kind = CMD_LOAD;
+      cmd.addr = far[k];
+      l1_cmd[0].insert(7 + 14 * (4 + k), cmd);
+      delivered = responses_delivered;
+      for (int waited = 0; waited < req_bound + 500 && get_state(0, far[k]) == CL_I; waited++)
+        @(posedge clk);
+      delivered = responses_delivered - delivered;
+      l1_cmd[0].delete();
+      wait_core(0);
+      foreach (near[i]) core_run(0, CMD_EVICT, near[i]);
+      wait_quiet();
+      asked  = seen_cycle(SEEN_CORE_REQ, 0, far[k]);
+      served = seen_cycle(SEEN_CORE_DATA, 0, far[k]);
+      $display("%s: request taken at %0d, beat 0 at %0d, %0d hits to bank 0 served meanwhile",
+               hex_addr(far[k]), asked, served, delivered);
+      expect_that(asked >= 0 && served > asked && served - asked <= req_bound, $sformatf(
+                  "request to bank 3 served after %0d cycles", served - asked));
+      core_run(0, CMD_EVICT, far[k]);
+      if (errors > 0) break;
+    end
+  endtask
+
   initial begin
     string name;
     int value;
@@ -2565,6 +3621,7 @@ module bd_tb_tests
     else seed = $urandom;
     if ($value$plusargs("fabric_lat=%d", value)) fabric_lat = value;
     if ($value$plusargs("fabric_jitter=%d", value)) fabric_jitter = value;
+    if ($value$plusargs("round_trip=%d", value)) round_trip = value;
     if ($value$plusargs("faults=%d", value)) fault_pct = value;
     if ($value$plusargs("req_bound=%d", value)) req_bound = value;
     if ($value$plusargs("budget=%d", value)) cycle_budget = value;
@@ -2588,10 +3645,14 @@ module bd_tb_tests
       "nack8": test_nack8();
       "grant_none": test_grant_none();
       "hit_throughput": test_hit_throughput();
-      "remote_bw": test_remote_bw();
+      "remote_bw": test_remote_bw(0);
+      "remote_bw_reorder": test_remote_bw(1);
+      "remote_latency": test_remote_latency();
       "faults": test_faults();
+      "dat_burst": test_dat_burst();
       "reset_cache": test_reset_cache();
       "reset_apb": test_reset_apb();
+      "reset_ports": test_reset_ports();
       "ecc": test_ecc();
       "review_a": test_review_a();
       "review_b": test_review_b();
@@ -2613,13 +3674,22 @@ module bd_tb_tests
       "case_model_reset_forward_target": test_case_model_reset_forward_target();
       "case_model_reset_stale_request": test_case_model_reset_stale_request();
       "case_model_reset_late_owner_store": test_case_model_reset_late_owner_store();
+      "remote_reuse_forward": test_remote_reuse_forward();
+      "remote_merge_full_buffer": test_remote_merge_full_buffer();
+      "remote_victim_wbb_full": test_remote_victim_wbb_full();
+      "remote_stale_data": test_remote_stale_data();
+      "remote_poison_merge": test_remote_poison_merge();
+      "remote_corrupt_data": test_remote_corrupt_data();
+      "wb_busy_bank": test_wb_busy_bank();
+      "hit_other_bank": test_hit_other_bank();
       default: fail("tb", $sformatf("no test named '%s'", test_name));
     endcase
 
     wait_quiet();
-    if (!(test_name inside {"faults", "grant_none", "reset_cache", "ecc", "review_d", "case_replayed_forward",
+    if (!(test_name inside {"faults", "grant_none", "dat_burst", "reset_ports", "reset_cache", "ecc", "review_d", "case_replayed_forward",
                              "case_model_reset_upgrade_granted", "case_model_reset_forward_target",
-                             "case_model_reset_stale_request", "case_model_reset_late_owner_store"}))
+                             "case_model_reset_stale_request", "case_model_reset_late_owner_store",
+                             "remote_stale_data", "remote_corrupt_data"}))
       expect_no_errors_logged();
     $display("home: %0d Nacks, %0d stale PutM, %0d messages dropped, %0d lines poisoned by resets",
              home_nacks, home_stale_putm, home_dropped, home_reset_poisoned);

@@ -5,7 +5,7 @@ proc setting {name} {
   return $::env($name)
 }
 
-# file list as the simulators read it: -I, +incdir+, +define+ and sources
+# file list as the simulators read it: -f, -I, +incdir+, +define+ and sources
 proc read_file_list {path} {
   set channel [open $path r]
   set text [read $channel]
@@ -14,10 +14,19 @@ proc read_file_list {path} {
   set includes {}
   set defines {}
   set sources {}
+  set nested 0
   foreach line [split $text "\n"] {
     regsub {(//|#).*$} $line {} line
     foreach word [regexp -all -inline {\S+} $line] {
-      if {[regexp {^-I(.+)$} $word -> folder]} {
+      if {$nested} {
+        lassign [read_file_list $word] more_includes more_defines more_sources
+        lappend includes {*}$more_includes
+        lappend defines {*}$more_defines
+        lappend sources {*}$more_sources
+        set nested 0
+      } elseif {$word eq "-f"} {
+        set nested 1
+      } elseif {[regexp {^-I(.+)$} $word -> folder]} {
         lappend includes $folder
       } elseif {[regexp {^\+incdir\+(.+)$} $word -> folders]} {
         foreach folder [split [string trimright $folders +] +] {

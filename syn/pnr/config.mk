@@ -20,11 +20,15 @@ export ADDITIONAL_LIBS = $(MACRO_LIBS)
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO ?= 2 2
 
-# corners
+# corners, each in a mode of its own that corners.tcl sets up at every step
+# in place of the flow's CORNERS, which puts both in one mode
 export CORNER = WC
-export CORNERS = WC BC
+export PNR_CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export LAYER_PARASITICS_FILE = $(PNR_CONFIG_DIR)/corners.tcl
+# the flow's metrics report power without naming one of the modes
+export SKIP_REPORT_METRICS = 1
 
 # hold repair after the clock tree, with a margin for the wires of routing
 export POST_CTS_TCL = $(PNR_CONFIG_DIR)/hold.tcl

@@ -1,7 +1,12 @@
-# The port clock has one latency for both corners, the fast tree's where it
-# launches inputs and the slow tree's where it captures outputs. Every port
-# path then needs hold padding at one corner, which the flow's buffer budget
-# of 20% of the cells does not cover, so hold is repaired again with more.
+# The new clock tree is propagated in the first mode alone, and the flow's
+# hold repair has run before the others saw it, so hold is repaired again
+# with the tree in every corner's mode.
+foreach corner $::env(PNR_CORNERS) {
+  set_mode $corner
+  set_propagated_clock [all_clocks]
+}
+set_mode [lindex $::env(PNR_CORNERS) 0]
+
 repair_timing -hold -hold_margin $::env(HOLD_SLACK_MARGIN) -max_buffer_percent 60 -verbose
 detailed_placement
 check_placement -verbose

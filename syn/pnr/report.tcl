@@ -1,13 +1,16 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
 read_spef $::env(RESULTS_DIR)/6_final.spef
-set_propagated_clock [all_clocks]
+foreach corner $::env(PNR_CORNERS) {
+  set_mode $corner
+  set_propagated_clock [all_clocks]
+}
 
 set failures {}
 
 # timing at each corner
 puts [format "%-8s %10s %10s %10s %10s" corner setup_ws setup_tns hold_ws hold_tns]
-foreach corner $::env(CORNERS) {
+foreach corner $::env(PNR_CORNERS) {
   set setup [worst_slack -max -corner $corner]
   set hold [worst_slack -min -corner $corner]
   set setup_total [total_negative_slack -max -corner $corner]
@@ -29,7 +32,7 @@ foreach corner $::env(CORNERS) {
   }
 }
 
-foreach corner $::env(CORNERS) {
+foreach corner $::env(PNR_CORNERS) {
   puts "\nworst setup path at $corner"
   report_checks -path_delay max -corner $corner -format end -group_path_count 5
   puts "\nworst hold path at $corner"

@@ -1,19 +1,19 @@
 # Every macro of the bank has all its pins on one edge, on M4, between the
 # macro's own M4 supply straps. The macro placer narrows halos where it sees
 # no wires pass, and the pin edges of the directory regfiles were left 2 to
-# 17 um from the next macro, where the router could not reach the pins. With
-# full halos of 10 um the router still left some 1,700 faults at the pin
-# edges of the directory regfiles, which the placer packs in the middle of
-# the die, so the halo is 20 um at the left and right edges, where the pins
-# are.
-export MACRO_PLACE_HALO ?= 20 10
+# 17 um from the next macro, where the router could not reach the pins. The
+# placer packs the directory regfiles in the middle of the die, some with
+# their pin edges facing, and with full halos of 10 um and 20 um at the left
+# and right edges, where the pins are, the router left some 1,700 and 320
+# faults there. The halo at those edges is 30 um.
+export MACRO_PLACE_HALO ?= 30 10
 
 # fixed die, with the macros fenced 30 um inside it so that the port cells
 # and the wires to the pins have a ring of their own
 export CORE_UTILIZATION =
 export DIE_AREA ?= 0 0 660 660
 export CORE_AREA ?= 1 1 659 659
-export RTLMP_ARGS ?= -halo_width 20 -halo_height 10 -use_full_halo \
+export RTLMP_ARGS ?= -halo_width 30 -halo_height 10 -use_full_halo \
 	-fence_lx 30 -fence_ly 30 -fence_ux 630 -fence_uy 630 -target_util 0.6
 
 # pins spread over the four edges

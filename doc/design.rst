@@ -56,17 +56,19 @@ Units and files
      - per-core request queues per bank, request checks, bank hash, SRSP
        queues and beat assembly, in-order retirement of each core's SRSP
    * - core egress
-     - ``bd_core_egress``
+     - ``bd_core_egress``, ``bd_rsp_buffer``
      - per-core response buffers of four lines with reservation, snoop queues
    * - bank (x4)
-     - ``bd_bank``
+     - ``bd_bank``, ``bd_bank_front``, ``bd_bank_back``
      - P0 to P4, tag SRAM, directory register file, pseudo-LRU, data array
    * - tracker
      - ``bd_tracker``
      - 64 entries, line locks, wait lists, snoop collection, GrantAck
    * - remote access cache
-     - ``bd_rac``
-     - GetS/GetX/Upg to the home, line buffers, NACK retry, fills, Unblock
+     - ``bd_rac`` with ``bd_rac_req``, ``bd_rac_check``, ``bd_rac_fill``
+     - GetS/GetX/Upg to the home and Nack retry (``bd_rac_req``), answer
+       checks and their error reports (``bd_rac_check``), line buffers, fills,
+       readers and Unblock (``bd_rac_fill``)
    * - write-back buffer
      - ``bd_wbb``
      - dirty victims from PutM to WbAck, serves forwards
@@ -111,18 +113,16 @@ Bank pipeline
 
 P0 takes at most one pass a cycle, from these sources in falling priority:
 
-1. RAC fills (``PASS_FILL``) and tracker completions (``PASS_SNPDONE``,
-   ``PASS_EVICT``), fills first
+1. RAC fills (``PASS_FILL``, the fill register before the fill engine) and
+   tracker completions (``PASS_SNPDONE``, ``PASS_EVICT``), fills first
 2. forwards (``PASS_FWD``, ``PASS_FWDDONE``)
 3. L1 write-backs (``PASS_WB``)
 4. tracker replays (``PASS_REQ`` with ``replay`` set)
 5. new requests from ingress (``bd_req_if``)
 
 New requests are granted at least one cycle in eight when they are waiting,
-so a stream of higher-priority passes cannot starve them. A pass that needs a
-response line (a request, or a write-back that answers WbAck) is picked only
-once the egress has granted a reservation for that core. A pass whose
-reservation turns out to be unused returns it.
+so a stream of higher-priority passes cannot starve them. A pass that may
+need a response line gets its slot as described in `Response reservations`_.
 
 .. list-table::
    :header-rows: 1
@@ -149,8 +149,24 @@ changed under it. A pass in P1 whose set matches a pass in P2, P3 or P4 is held 
 pipeline behind it stalls until the set is clear, because the lock and
 write-back buffer state it sees may not yet include the effect of the older
 pass. The directory register file is written in P2 and read in P0, so passes
-to the same set in flight are bypassed from the P2 write. A tag write (fill
-only) takes the next cycle's read slot.
+to the same set in flight are bypassed from the P2 write. A fill writes its
+set's tags in its own P2 cycle, from the P2 registers, in place of that
+cycle's P0 read, so P0 is closed in that cycle.
+
+The front of the pipeline (``bd_bank_front``) holds P0 and P1 with the tag
+and directory arrays, the pseudo-LRU and the hazard hold. The back
+(``bd_bank_back``) holds P2 to P4 with the decode, the data array and the
+outputs. They are joined by ``bd_bank_pipe_if``, which carries the P2 pass
+to the back and returns the P2 writes, the sets in P3 and P4 and the poison
+updates to the front.
+
+A double error found in P3 on a line whose directory poison bit is clear
+queues a poison update, a pass of its own (``PASS_POISON``) that sets the bit
+in P2. Every such read queues its own update. The back keeps four, which is
+enough because an update wins every pick at P0 and new requests are not
+promoted by their share while one waits, so only the three passes behind the
+failing read can add more. A data write to the way drops a pending update,
+because the poison belonged to the data that was there before.
 
 Pass decode in P2
 -----------------
@@ -204,6 +220,9 @@ other entry. "Others" means the sharer vector without the requester.
      - victim chosen and marked busy
      - ``EVT_MISS`` with MSG_GETS (RdS) or MSG_GETX, victim fields
    * - tag miss, every way busy
+     - none
+     - ``EVT_RETRY``
+   * - any row that grants, with no response slot held
      - none
      - ``EVT_RETRY``
 
@@ -260,6 +279,8 @@ Events
 
 Every bank drives one ``bd_evt_if`` from P2 (registered, so it is seen one
 cycle after P2). The tracker, RAC, forward handler and ingress watch all four.
+A second ``bd_evt_if`` (``p2_evt``) carries the same decision unregistered in
+P2, and only the RAC watches it, for ``EVT_MISS``.
 
 .. list-table::
    :header-rows: 1
@@ -275,7 +296,8 @@ cycle after P2). The tracker, RAC, forward handler and ingress watch all four.
      - tracker: joins the line's wait list
    * - ``EVT_MERGE``
      - trk, owner
-     - tracker and RAC: reader joins the owner's fill
+     - tracker and RAC: reader joins the owner's fill, or replays if the
+       owner's merges are closed
    * - ``EVT_SNOOP``
      - trk, snp_op, cores
      - tracker: sends snoops, then ``PASS_SNPDONE``
@@ -286,8 +308,9 @@ cycle after P2). The tracker, RAC, forward handler and ingress watch all four.
      - trk, rac, wbb
      - tracker: victim lock released; RAC: victim out
    * - ``EVT_FILL_DONE``
-     - trk, rac
-     - RAC: Unblock; tracker: readers await GrantAck
+     - trk, rac, addr, way
+     - RAC: Unblock; tracker: readers await GrantAck, release records stop
+       waiting for the fill
    * - ``EVT_WB_DONE``
      - addr, cores (the writing core)
      - ingress: next SRSP message of that core may go
@@ -296,7 +319,8 @@ cycle after P2). The tracker, RAC, forward handler and ingress watch all four.
      - forward handler; tracker for ``FWDR_WAIT``
    * - ``EVT_RETRY``
      - trk, kind of pass in msg_type
-     - tracker: replays later
+     - tracker: replays later (every way busy, no write-back buffer entry
+       for an eviction, or no response slot)
 
 Tracker
 -------
@@ -324,40 +348,246 @@ holding the owner's request until the forward is answered. An entry waiting for
 a write-back buffer entry replays when an entry of its bank retires. An entry
 told ``EVT_RETRY`` replays after eight cycles.
 
-The RAC answers a fill's readers from its line buffer while the fill pass is
-still in the bank, so a reader's GrantAck can arrive before the entry is
-granted. Such a GrantAck (for a missing or merged entry with a matching
-address) is held in the core's SRSP queue until ``EVT_FILL_DONE`` grants the
-entry. For the same reason an entry whose RAC entry is filling counts as
-awaiting its GrantAck, so a request that reuses its ID is held in ingress and
-not refused.
+A GrantAck for entry e, with the address of the entry's request, is taken by
+the tracker when all of these hold:
+
+* the entry is granted, or it is missing or merged and ``rac_served[e]`` is
+  set (the RAC has written its line and the fill pass may still be in the
+  bank)
+* the entry's release record holds no line lock (``rel_main`` clear) and its
+  victim lock is released (``release_victim`` clear)
+
+If the address matches and only the second condition fails, the GrantAck
+waits in the core's SRSP queue. Every other GrantAck is reported
+(``SYN_GRANTACK_NONE``) and dropped.
+
+The entry is idle in the cycle after its GrantAck is taken, so ingress can
+accept a request on that ID then. The line lock moves into the entry's
+release record, which allocation leaves alone:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Loaded when the GrantAck is taken
+     - Changed later
+   * - ``rel_main``
+     - set
+     - cleared when the release engine hands the line on (``main_done``)
+   * - ``rel_addr``
+     - the entry's line address
+     -
+   * - ``rel_way``
+     - the entry's way
+     - loaded from ``evt.way`` by the ``EVT_FILL_DONE`` that clears
+       ``rel_fill_wait``
+   * - ``rel_fill_wait``
+     - set if the entry was missing or merged and no ``EVT_FILL_DONE`` for its
+       fill is seen in the same cycle
+     - cleared by ``EVT_FILL_DONE`` with ``evt.rac`` equal to
+       ``rel_fill_rac`` and ``evt.addr`` equal to ``rel_addr``
+   * - ``rel_fill_rac``
+     - e for a missing entry, its owner for a merged one
+     -
+
+The victim lock (``release_victim``, ``victim_addr``, ``victim_way``) is kept
+the same way and is also left alone by allocation. A release record holds its
+line like a lock of entry e: the P1 lookup finds it by ``rel_addr`` (local,
+never remote or mergeable), ``rel_way`` is kept out of victim choice in its
+set, and the release engine offers it as a token once ``rel_fill_wait`` is
+clear. ``EVT_FILL_DONE`` changes the state of a missing entry only if the
+entry's address matches, so a new request on a freed entry never takes the
+previous fill's event. A GrantAck and the ``EVT_FILL_DONE`` of its fill in the
+same cycle leave the entry idle with ``rel_fill_wait`` clear.
+
+A new request of entry e never meets e's own release record. The tracker
+gives ingress ``rel_main`` and ``rel_addr`` of every entry
+(``bd_trk_alloc_if``), and a request whose entry's release record still holds
+the request's line waits in the port register until ``rel_main`` clears.
+Without this the request would find its own entry as the line's holder, which
+the decode reads as a wait for a write-back buffer entry.
+
+An entry awaits its GrantAck (``await_ack``, which holds a request on that ID
+in the ingress port register) while it is granted, or missing or merged with
+``rac_served`` set. A GrantAck that is queued behind a WbData of the same
+core is taken only after that WbData's ``EVT_WB_DONE``, so the entry frees
+then, and a request on that ID waits in the port register until it has.
+
+No snoop or recall for a line can be sent while the line is locked, and the
+lock moves from the entry to its release record without a gap, so a core
+never sees a snoop for a line before its GrantAck for the line has been
+taken. A snoop response and a GrantAck of one core come in arrival order on
+its SRSP channel and neither passes the other.
+
+``EVT_MERGE`` makes a queued entry merged unless ``rac_merge_closed`` of the
+owner is set in that cycle. Then the entry replays after eight cycles, as for
+``EVT_RETRY``, and the RAC ignores the merge.
 
 A snoop response counts only when its core's bit is set in the entry's
 pending-snoop vector and its line address matches. The bit is then cleared.
-When the vector is empty the completion pass is offered. A GrantAck counts
-only for an entry that is granted with a matching address. Every other one is
-reported and dropped.
+When the vector is empty the completion pass is offered.
 
 Remote access cache
 -------------------
 
-RAC entry r belongs to tracker entry r. On ``EVT_MISS`` it sends GetS, GetX or
-Upg from the bank's P2 event with a requester tag of {cluster, epoch, r,
-generation, attempt, escalated}. The generation advances at each allocation.
-The attempt advances at each retry. A Nack starts a backoff drawn from a
-16-bit LFSR in a window that starts at ``BACKOFF_BASE`` and doubles per
-attempt up to 256 cycles. At ``ESC_THRESHOLD`` attempts the escalation flag is
-set and the window stays at the base.
+RAC entry r belongs to tracker entry r. It sends GetS, GetX or Upg with a
+requester tag of {cluster, epoch, r, generation, attempt, escalated}. The
+generation advances at each allocation. The attempt advances at each retry. A
+Nack starts a backoff drawn from a 16-bit LFSR in a window that starts at
+``BACKOFF_BASE`` and doubles per attempt up to 256 cycles. At
+``ESC_THRESHOLD`` attempts the escalation flag is set and the window stays at
+the base.
 
-Data for entry r is written to line buffer r. It is used only when the victim
-is out (``EVT_MISS`` without a victim, or ``EVT_EVICT_DONE``). Then the RAC
-reserves a response line for the owner, reads the buffer once, writes the
-owner's response and offers ``PASS_FILL`` in the same cycle, then serves each
-merged reader from the buffer in turn. ``rac_filling`` is set from the data's
-arrival until ``EVT_FILL_DONE``. Unblock is sent at ``EVT_FILL_DONE``, and the
-entry frees when Unblock has left and every reader has its line. A GrantX
-answers an Upg. A Data answer to an Upg (the Upg lost its race at the home)
-fills the reserved way with data.
+Entry r holds the current request of tracker entry r and, separately, what is
+left of its previous one once that request's fill has been loaded: the tag
+for its Unblock, whether its fill is done, and the readers still to be served
+from line buffer r. The two lists of readers (those merged on the current
+request, and those of the previous one still to be served) are kept apart.
+Every status the RAC gives the tracker refers to the current request.
+
+Requests
+~~~~~~~~
+
+A miss is offered to the fabric in the cycle the bank decides it. Besides its
+registered event, every bank presents its P2 decision unregistered on a second
+``bd_evt_if`` (``p2_evt``), of which the RAC uses only ``EVT_MISS``. When a
+bank's P2 decides ``EVT_MISS`` for entry r, no entry of the RAC is waiting to
+send, and the previous request of r is finished (its fill done, its Unblock
+sent and its readers served), the RAC offers the request with generation ``gen + 1``, attempt 0 and the escalation
+flag set only if ``ESC_THRESHOLD`` is 0. The lowest bank goes first when
+several misses are decided in one cycle. The fabric out forms the CRC in the
+same cycle and loads the REQ port register (see `Fabric ports`_), so the
+request is on the port in the cycle after P2. In that cycle the registered
+``EVT_MISS`` sets up the entry, in ``R_WAIT`` if its request was taken and in
+``R_SEND`` otherwise. Entries in ``R_SEND``, and entries whose backoff has
+ended, are offered round-robin from registered state and take the same port
+register or its queue. A request of r is sent only once the previous request
+is finished, so line buffer r is never written while a reader still needs the
+old line, and no message about a line leaves before that line's Unblock.
+
+Answers
+~~~~~~~
+
+A Data answer is checked in the cycle it is on the DAT port (cycle D), in
+parallel with the port checks of the fabric in: entry in ``R_WAIT``,
+generation and attempt, address, and a grant that fits the request. The
+checks read the fields of entry r through the one-hot decode of the tag's
+entry field. Whether the direct path may take the answer is decided in the
+same cycle (victim out, no previous fill of r still loaded), and both results
+are registered with the message. In cycle D + 1 the answer is taken when the
+port checks and the RAC checks passed and no other answer for r was taken in
+cycle D. Any other Data writes nothing and is dropped, logged and counted.
+Nack and GrantX are checked in the cycle after the port, from the fabric-in
+register.
+
+The RAC asks for a slot of the owner's core in cycle D, from the message on
+the port, and holds it into cycle D + 1. A Data answer that is taken goes the
+direct path when, in cycle D + 1, the fill register of the line's bank is
+empty, the fill engine's stage B is empty, and the slot was granted (all three
+from registers). Then, in cycle D + 1:
+
+* the owner's response line is written into its core's response buffer, and
+  the egress presents its beat 0 in that cycle if the core has no older line
+  waiting
+* ``PASS_FILL`` is offered to the line's bank with the line, its poison bit,
+  the way, the grant, and as ``cores`` the owner and the readers merged so
+  far, and is loaded into the bank's fill register if P0 does not take it
+* the line is written into line buffer r
+* the request's tag is kept for the Unblock, and the entry's current request
+  is free
+
+The owner's response is DataS if a reader has merged by then or the grant is
+S, DataE for a single reader granted E, and DataM for GetX and Upg. Both
+beats carry the answer's poison bit. A fill register is offered to P0 from
+the cycle after it is loaded, and fills outrank every other source of the
+bank.
+
+Otherwise the answer is written into line buffer r with its poison bit, and
+the fill engine takes it. Stage A takes an owner only once its victim is out,
+then reserves a response line for the owner and reads the buffer. Stage B
+writes the owner's response and offers ``PASS_FILL`` in the same cycle, and
+writes only when the bank takes the pass, so the fill enters P0 no later than
+the owner's first beat. A GrantX always takes the engine, without a buffer
+read. Stage A does not try in a cycle in which a Data answer is on the DAT
+port, and a slot asked for in that cycle is given back in the next if the
+answer does not take the direct path. A Data answer to an Upg (the Upg lost its race at the
+home) fills the reserved way with data.
+
+Readers
+~~~~~~~
+
+``EVT_MERGE`` adds a reader to the current request's list while its merges
+are open. They close in the cycle after the owner's response is written or
+its fill pass is taken, whichever comes first, because the owner's response
+(DataE or DataS) and the sharers in the fill pass are fixed then. A merge that
+arrives after that is refused and the tracker replays the reader. When the
+fill is loaded the list becomes the previous request's serve list. The fill
+engine serves it from line buffer r in merge order, with DataS and the line's
+poison bit, after the owner's response. A reader merged by the cycle the Data
+answer is in the fabric-in register is in the fill pass and makes the owner's
+response DataS.
+
+Unblock and reuse
+~~~~~~~~~~~~~~~~~
+
+Unblock is sent at ``EVT_FILL_DONE`` with the tag kept at the fill. The next
+miss of r can be decided as soon as the fill is loaded, and its request is
+sent once the previous request is finished (see `Requests`_). At no load the
+Unblock leaves before the next miss of the same entry reaches P2.
+
+The RAC reports to the tracker through ``bd_wake_if``. All three signals are
+registered and refer to the current request of the entry.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Set
+     - Cleared
+   * - ``rac_filling[r]``
+     - the cycle after a Data or GrantX answer for r is taken
+     - the cycle after ``EVT_FILL_DONE`` for r, or after the next
+       ``EVT_MISS`` for r, whichever comes first
+   * - ``rac_served[t]``
+     - the cycle after the RAC writes the response line of tracker entry t
+       (owner or reader)
+     - the cycle after an ``EVT_MISS`` or ``EVT_MERGE`` for t
+   * - ``rac_merge_closed[r]``
+     - the cycle after r's owner response is written or its fill pass is
+       taken
+     - the cycle after the next ``EVT_MISS`` for r
+
+A new request of r is therefore remote from its ``EVT_MISS`` until its own
+answer arrives, whatever the previous request's fill is doing. The previous
+fill's lock is held by the release record of the tracker (see `Tracker`_).
+
+Cases at the fill
+~~~~~~~~~~~~~~~~~
+
+A reader whose P1 lookup comes one cycle before the Data answer reaches the
+port merges in the cycle the answer is in the fabric-in register. It is in the
+fill pass, the owner gets DataS and the reader its DataS from the line buffer
+from the second cycle after. A reader looked up later gets its merge refused
+and replays. Once ``rac_filling`` is set it finds the line locked and waits.
+
+The home sends no forward or Inv for a line while this cluster's transaction
+on it is open, and it opens that transaction only after every earlier forward
+to this cluster for the line was answered. A forward or Inv for the line in
+the cycle of the fill can therefore only be a duplicate, which the sequence
+window drops, or a message sent after the Unblock. The Unblock leaves after
+``EVT_FILL_DONE``, and by then the line is locked by the owner or its release
+record and by every reader still awaiting its GrantAck. The forward is told
+``FWDR_WAIT`` and is served when the last lock is released. Fills outrank
+forwards in P0, so a forward for the line issued in the same cycle as the
+fill pass goes behind it.
+
+When the owner's core has no free response line, the answer takes the engine.
+``rac_filling`` is set as on the direct path, so the line is local, and the
+fill pass waits with the owner's response until stage A gets a line.
+
+A victim that is not out keeps the answer in line buffer r, whatever the
+response buffer holds. The owner's core cannot have the line yet, so its
+GrantAck cannot be queued ahead of its snoop response for the victim.
 
 Write-back buffer
 -----------------
@@ -425,28 +655,94 @@ Core ingress and egress
 
 Each core has one request queue per bank, so a request to a busy bank never
 blocks the core's requests to the others. A request is checked (opcode, ID
-in use) before it is queued. A request whose entry awaits its GrantAck is
-held in the port register until the GrantAck is taken. Each bank picks
+in use) in the cycle after it is taken at the port, against the tracker's
+registered state. A request whose entry awaits its GrantAck is held in the
+port register until the GrantAck is taken, and so is a request for the line
+that its entry's release record still holds (see `Tracker`_). Each bank picks
 round-robin among the eight cores' queues for it. With the bank's queues
-empty the request goes from the port register straight into P0.
+empty the request goes from the port register straight into P0, in the cycle
+after it was taken.
 
 Each core's SRSP messages are queued and retire in arrival order. WbData beats
 are assembled into a line and offered to the bank as ``PASS_WB``. A snoop
 response or GrantAck behind a WbData waits for that WbData's ``EVT_WB_DONE``.
+With the queue empty and no WbData in the bank, a snoop response or GrantAck
+is offered to the tracker in the cycle it is taken at the port, and is queued
+only if the tracker does not take it then.
 
-Each core's response buffer holds four lines. A writer (a bank or the RAC)
-reserves a slot before it reads data for that core, writes the slot later and
-may give an unused slot back. Slots leave in the order their lines were
-written, two beats a line.
+Each core's response buffer (``bd_rsp_buffer``) holds four lines. Slots leave in the order their
+lines were written, two beats a line. Among lines written in one cycle the
+RAC's is the oldest, then the banks' in bank order. A line is on the port from
+the cycle after it is written, except a line the RAC writes while its core has
+no written line waiting: its beat 0 is on the port in the cycle it is written.
+If that beat is taken, the slot goes on with beat 1.
+
+Response reservations
+~~~~~~~~~~~~~~~~~~~~~
+
+A writer reserves a slot of a core before it writes a line for that core,
+writes it later, and may give an unused slot back (``cancel``). The four
+banks and the RAC are the writers (``bd_rsp_if``). No bank's P0 issue depends
+on a reservation made in the same cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Writer
+     - Request
+     - Answer
+   * - RAC
+     - ``rsv_valid``, ``rsv_core`` in cycle t
+     - ``rsv_grant``, ``rsv_slot`` in cycle t, from the slot states at the
+       start of t. The RAC may write the slot in t.
+   * - bank b
+     - ``rsv_valid``, ``rsv_core`` in cycle t
+     - ``rsv_grant``, ``rsv_slot`` registered, valid in t + 1 only. The slot
+       is reserved from t + 1.
+
+The banks' requests of one cycle are served after the RAC's. Requests of
+several banks for one core are served in rotating order, from a pointer per
+core that moves past the last bank served, so a bank cannot lose every
+contended slot to a lower-numbered one. The egress also gives every writer
+``rsp_full``, one bit per core, set when the core had no free slot at the
+start of the cycle.
+
+A bank asks for at most one slot a cycle, for the first of these:
+
+1. the write-back waiting at P0, if it holds no slot and did not ask in the
+   cycle before
+2. the pass in P1, if it may need a line and holds no slot
+3. the write-back waiting at P0, if it holds no slot
+4. the pass issued in P0 this cycle, if it may need a line
+
+A grant goes to the pass that asked, in P1 or P2 by then. A request pass
+(new or replay) and ``PASS_SNPDONE`` may need a line. They issue without a
+slot and are not picked while ``rsp_full`` is set for their core. A pass that
+holds no slot in P2 and would write a line is decided ``EVT_RETRY`` with no
+other effect, and the tracker issues it again after eight cycles. A
+write-back issues only with its slot, which the bank holds from the grant
+until the write-back issues. Fills and forwards need none. A pass that holds
+a slot it does not use gives it back in P4. A hit at no load asks for its
+slot in P0 and has it in P1.
 
 Fabric ports
 ------------
 
-Inbound messages are checked in one cycle and handed to their unit with the
-check result. Inbound RSP and DAT are always ready once the fabric side is
-open. FWD is ready when the forward handler has a free entry. Outbound
-messages are arbitrated round-robin per vnet, stamped with the source node
-and CRC, and registered.
+Inbound messages are checked in the cycle they arrive and registered with the
+check result. The registered messages go to their units in the next cycle.
+The DAT port's message is also given to the RAC in the cycle it arrives,
+unchecked (``dat_port``), so that the RAC's own checks run in parallel with
+the port checks. Inbound RSP and DAT are always ready once the fabric side is
+open. FWD is ready when the forward handler has a free entry.
+
+Outbound messages are arbitrated round-robin per vnet, stamped with the
+source node and CRC, and leave from a port register. The REQ vnet has a
+single source, the RAC. A REQ offer is loaded straight into the port register,
+with its CRC formed in the same cycle, when the two-entry queue in front of
+the register is empty and the register is empty or its message is taken in
+that cycle. Otherwise the offer goes into the queue, and ``ready`` is the
+queue's space. The RSP and DAT vnets leave through a two-entry queue whose
+head is the port.
 
 Storage
 -------
@@ -497,8 +793,74 @@ and answers a WbAck (``top_hit_throughput`` reports read hits and hits with
 25% RdX).
 
 Remote reads are limited by the 64 transaction IDs of the cluster: at 0.5 line
-a cycle each ID must turn around in 128 cycles, which leaves 8 cycles of the
-block around a 120-cycle fabric round trip (``top_remote_bw``).
+a cycle each ID must turn around in 128 cycles. The fabric round trip is 120
+cycles at the ports (``interface.rst``), and the core spends two more from
+its first beat to its GrantAck, which leaves the block 6. It takes 5, so one
+lost cycle per read is absorbed. The table follows one remote read at no
+load, with the request taken at the core port in cycle 0 and the home
+answering 120 cycles after its GetS.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+   * - 0
+     - request taken into the ingress port register
+   * - 1
+     - check against the tracker, request into P0, slot asked for
+   * - 2
+     - P1: tag compare and lock lookup, slot granted
+   * - 3
+     - P2: ``EVT_MISS``; the RAC offers GetS, the fabric out forms its CRC and
+       loads the REQ port register
+   * - 4
+     - GetS on the REQ port and taken; ``EVT_MISS`` seen by the tracker and
+       RAC; the pass gives its slot back later in P4
+   * - 124
+     - Data on the DAT port; port checks and RAC checks, both registered
+   * - 125
+     - slot granted; owner's line written into the response buffer and beat 0
+       on the core RSP port; ``PASS_FILL`` in P0; line written into the line
+       buffer
+   * - 126
+     - beat 1; fill in P1
+   * - 127
+     - GrantAck taken, and the next request on that ID taken into the port
+       register; fill in P2, its tag written in that cycle
+   * - 128
+     - entry idle, line lock in its release record; ``EVT_FILL_DONE`` seen;
+       the next request enters P0 (cycle 1 of the next read)
+   * - 129
+     - Unblock offered to the RSP vnet, release record free to hand the line
+       on
+   * - 130
+     - Unblock on the RSP port
+
+The block's own cycles are 3 from the request leaving the port register to
+the GetS on the port, 1 from the Data to the first beat, and 1 from the
+GrantAck to the next request leaving the port register, so an ID turns around
+in 127 cycles. A fill writes its tag in its own P2, which is the GrantAck's
+cycle, so the next request of the same ID finds P0 open even in the fill's
+bank.
+
+These cases cost a read more cycles. They are limits of the implementation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Cost
+   * - a second miss decided in the same P2 cycle in another bank
+     - 2 cycles (sent from ``R_SEND``), and so is a miss decided while any
+       entry waits to send
+   * - a Data answer that finds its bank's fill register loaded (the fourth of
+       four answers to one bank in consecutive cycles)
+     - 3 cycles (fill engine)
+   * - the owner's core has a line waiting in its response buffer
+     - 1 cycle or more (beat 0 from the buffer)
+   * - the fill's bank closes P0 in the Data's cycle
+     - none for the owner; the fill waits in the fill register
 
 The write-back buffer frees an entry only at its WbAck, about one fabric round
 trip after the PutM, so its 16 entries carry about 0.13 dirty evictions a
@@ -518,15 +880,13 @@ build are these, by the synthesis estimate of the layout:
 
    * - Path
      - Slack
-   * - tracker entry state to the bank's P2 victim address (lock lookup,
-       victim choice and tag select in P1)
-     - +19 ps
+   * - a bank's registered event to the REQ port (the RAC's miss offer and
+       the fabric-out CRC)
+     - +31 ps
    * - fabric RSP input to the fabric-in syndrome register (CRC and checks)
-     - +85 ps
-   * - ``rst_n`` to ``apb_prdata`` and ``core_req_ready``
-     - +169 ps
+     - +42 ps
+   * - ``rst_n`` to a tracker entry's state
+     - +53 ps
 
 The CRC networks meet only because synthesis rebuilds them as balanced parity
-trees, and the egress reservation of one bank decides the next bank's grant
-in the same cycle, which meets only after buffering. Both are listed in
-``known_issues.rst`` with their RTL fixes.
+trees. This is listed in ``known_issues.rst`` with its RTL fix.

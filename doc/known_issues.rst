@@ -15,26 +15,17 @@ Targets and tests
 
    * - Item
      - Reason
-   * - Remote reads reach 0.474 line per cycle against 0.5 (``top_remote_bw``,
+   * - Remote reads reach 0.470 line per cycle against 0.5 (``top_remote_bw``,
        marked ``known``).
-     - With the 120-cycle round trip at the fabric ports, each of the 64
-       transaction IDs must turn around in 128 cycles. The second beat and
-       the GrantAck take two of the eight left, so the block has 6. It takes
-       13.6 on average: 7.9 from the core request to the GetS on the REQ
-       port, 5.0 from the DAT to the first beat and 0.7 from the GrantAck to
-       the next request on the ID. Two attempts at the RTL were made. The
-       DAT to first beat path is long because a GetS fill still reads the
-       RAC line buffer so that readers merged in the cycle the data arrives
-       are served.
-   * - A core's request to one bank can wait past the 4,000-cycle bound while
-       the same core streams hits to another bank (``top_hit_other_bank``,
-       marked ``known``).
-     - With seed 1, the RdS of core 0 for line 0x0000350283 in bank 3 is taken
-       at cycle 780 and its first beat leaves at 5224, once the stream to
-       bank 0 has stopped. The first report is at cycle 4779 ("outstanding
-       over 4000 cycles"). The revised response reservations of
-       ``design.rst``, which serve one core's banks in round-robin order, are
-       not yet in the RTL.
+     - The RAC and fabric ports of the remote path in ``design.rst`` are
+       built: a miss is on the REQ port in the cycle after its P2, and a Data
+       answer's beat 0 two cycles after the DAT port. The tracker still frees
+       an entry through its release pipeline after ``EVT_FILL_DONE``, which
+       adds about six cycles from the GrantAck to the next request's P0, and
+       the egress does not yet present beat 0 in the RAC's write cycle. Both
+       are specified and not built. The testbench's streams put the same
+       request of all eight cores into one set of one bank, so passes also
+       wait in P1 for each other.
    * - Layout signs off for ``bd_wbb`` only (``make pnr``).
      - Two attempts were made on ``bd_bank``. The second routes with no DRC
        violation and meets setup at both corners and hold at the slow corner,
@@ -47,16 +38,6 @@ Targets and tests
    * - Equivalence is proved for ``bd_wbb`` only (``make equiv``,
        ``make equiv-routed``).
      - No other unit has been run.
-   * - The response reservations of the four banks are granted in one chain
-       in the egress, so bank 0's P1 hold decides bank 2's P0 issue in the
-       same cycle.
-     - The path is 1,032 ps short under ideal clocks before buffering, and
-       meets by the synthesis estimate only once its high-fanout nets are
-       buffered. Granting reservations a cycle after the request, or giving
-       each bank its own credits, is the RTL fix.
-   * - The tracker synthesized alone misses 384 MHz by 282 ps.
-     - The lock lookup reads the owner's state through a 64-way multiplexer.
-       In the whole design the same path has a full cycle and meets.
 
 Design weaknesses
 -----------------
@@ -67,20 +48,23 @@ Design weaknesses
 
    * - Item
      - Reason
-   * - A second uncorrectable read while a poison update is pending loses the
-       second update.
-     - The data still leaves poisoned and the error is logged, but that
-       line's directory poison bit is not set.
-   * - The RAC keeps at most four pending error reports and drops further
-       ones.
-     - A burst of more than four bad responses in consecutive cycles can go
-       uncounted. ``top_faults`` logs 100% of its faults at 2%.
-   * - The elaboration check warns that four array reads can pass the end of
-       their arrays (``bd_bank``, ``bd_bank_arb``, the RAM wrappers' row
-       select).
-     - The indices come from encoders that stay in range when they are used,
-       but the synthesis tool cannot prove it, and a netlist may give any
-       value there.
+   * - A request whose only answer is lost or corrupted on the fabric waits
+       forever.
+     - The RAC has no answer timeout. The specified fabric delivers every
+       message, and the testbench's faults are copies added to the traffic.
+   * - A GrantAck for an entry that is still missing or merged waits in its
+       core's SRSP queue until ``EVT_FILL_DONE`` grants the entry.
+     - The entry frees at its GrantAck only once it is granted. Taking the
+       GrantAck of a missing entry needs ``rac_served`` from the RAC and a bank
+       that retries a new miss of an entry whose previous fill is unfinished,
+       and neither is in this build. A remote read's ID therefore does not yet
+       turn around in the cycle of its GrantAck, as the remote path's budget
+       needs.
+   * - The tracker synthesized alone takes 264,363 cells.
+     - The release records add a compare of every entry's record line to each
+       of the four lookups and four release engines (about 41,000 cells). A
+       few shared records per bank would be smaller but would make a
+       GrantAck wait for a free record.
 
 Verification gaps
 -----------------
@@ -91,11 +75,6 @@ Verification gaps
 
    * - Item
      - Reason
-   * - The bank unit test does not model locked ways.
-     - Victim choice that skips ways held by another transaction is covered
-       only by the top-level tests (``top_random_read`` and others).
-   * - The data-array unit test runs on the full build only.
-     - Its planted bit flips assume the full build's macro tiling.
    * - The top-level testbench takes about 11 minutes to build under
        Verilator.
      - Coverage therefore builds it once and runs every test from the same
@@ -107,6 +86,12 @@ Verification gaps
      - The epoch is two bits, so four cache resets within the 1,024-cycle
        copy lifetime would let such a copy through. Only the reduced build's
        64-cycle sweep makes that possible, and no test does it.
-   * - The core egress reservation has no formal proof.
-     - Its proof did not finish within 15 minutes at full size and was left
-       out of ``make formal``.
+   * - The rule that a line has one lock holder (or only the readers of one
+       fill) is proved only for the tracker's lookup.
+     - It also rests on the bank's P1 hold and the release engines of all 64
+       entries. ``bd_tracker_chk`` checks it at every new hold in simulation.
+   * - The tracker unit testbench's bank chooses victims without regard to
+       release records.
+     - The real bank keeps a record's way out of victim choice
+       (``trk_locked_ways``). The tracker checker therefore counts a hold
+       only until the GrantAck.

@@ -82,14 +82,15 @@ module bd_l2
   // error sources
   localparam int ERR_INGRESS = 0;
   localparam int ERR_TRACKER = 1;
-  localparam int ERR_RAC = 2;
+  localparam int ERR_RAC_DAT = 2;
   localparam int ERR_WBB = 3;
   localparam int ERR_FWD = 4;
   localparam int ERR_FAB_FWD = 5;
   localparam int ERR_FAB_RSP = 6;
   localparam int ERR_FAB_DAT = 7;
   localparam int ERR_CTL = 8;
-  localparam int ERR_BANK0 = 9;
+  localparam int ERR_RAC_RSP = 9;
+  localparam int ERR_BANK0 = 10;
   localparam int NUM_ERR_SRC = ERR_BANK0 + NUM_BANKS;
 
   // outputs take part in no transfer while the cache is in reset
@@ -147,6 +148,7 @@ module bd_l2
   bd_fab_rx_if to_fwd ();
   bd_fab_rx_if to_rac_rsp ();
   bd_fab_rx_if to_rac_dat ();
+  bd_fab_rx_if rac_dat_port ();
   bd_fab_rx_if to_wbb ();
   bd_fab_rx_if to_ctl ();
 
@@ -249,10 +251,12 @@ module bd_l2
       .req_out(rac_req),
       .rsp_out(rac_rsp),
       .rsp_in(to_rac_rsp),
+      .dat_port(rac_dat_port),
       .dat_in(to_rac_dat),
       .rsp(rsp_wr[RAC_RSP_WRITER]),
       .wake(wake.rac),
-      .err(err[ERR_RAC])
+      .err_dat(err[ERR_RAC_DAT]),
+      .err_rsp(err[ERR_RAC_RSP])
   );
 
   bd_wbb u_wbb (
@@ -304,6 +308,7 @@ module bd_l2
       .to_fwd(to_fwd),
       .to_rac_rsp(to_rac_rsp),
       .to_rac_dat(to_rac_dat),
+      .dat_port(rac_dat_port),
       .to_wbb(to_wbb),
       .to_ctl(to_ctl),
       .err_fwd(err[ERR_FAB_FWD]),

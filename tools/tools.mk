@@ -9,8 +9,9 @@ SIM_BUILD_ERROR := ^[^ :]+:[0-9]+(:[0-9]+)?: error:
 # gate-level run from unknown values: $(1) sources, $(2) C files, $(3) seed, $(4) plusargs
 GATE_SIM_CMD = poppy sim -nospecify --top tb --seed $(3) $(1) $(2) +seed=$(3) $(4)
 
-# elaboration check: latches, loops, undriven and multiply driven nets
-ELAB_CMD = gatesyn lint --rules chip --no-latches --portable --empty-blackboxes
+# elaboration check: latches, loops, undriven and multiply driven nets, and
+# array reads that can pass the end of the array
+ELAB_CMD = sh tools/elab.sh gatesyn lint --rules chip --no-latches --portable --empty-blackboxes
 
 # synthesis, driven by the SYNTH_* variables in the environment
 SYNTH_TOOL = gatesyn

@@ -20,8 +20,7 @@ package bd_trk_pkg;
     TRK_SNP_DONE = 4'd8,
     TRK_MISS = 4'd9,
     TRK_MERGED = 4'd10,
-    TRK_GRANTED = 4'd11,
-    TRK_RELEASE = 4'd12
+    TRK_GRANTED = 4'd11
   } trk_state_e;
 
   typedef enum logic [2:0] {
@@ -43,6 +42,8 @@ package bd_trk_pkg;
     msg_type_e msg_type;
     logic reserved;
     logic release_main;
+    line_addr_t rel_addr;
+    way_t rel_way;
     logic release_victim;
     line_addr_t victim_addr;
     way_t victim_way;
@@ -67,6 +68,7 @@ package bd_trk_pkg;
     bank_evt_t evt;
     logic wait_take;
     logic wbb_take;
+    logic merge_closed;
     logic fill_merged;
     way_t fill_way;
     logic grant_ack;
@@ -93,19 +95,34 @@ package bd_trk_pkg;
         (result == FWDR_WBB) || (result == FWDR_ILLEGAL);
   endfunction
 
-  // the entry holds its request's line: snooping, missing, granted or releasing it
-  function automatic logic holds_line(input trk_state_e state, input logic release_main);
-    holds_line = release_main || (state == TRK_SNOOP) || (state == TRK_SNP_OFFER) ||
-        (state == TRK_SNP_DONE) || (state == TRK_MISS) || (state == TRK_GRANTED);
+  // the entry holds its request's line: snooping, missing or granted
+  function automatic logic holds_line(input trk_state_e state);
+    holds_line = (state == TRK_SNOOP) || (state == TRK_SNP_OFFER) || (state == TRK_SNP_DONE) ||
+        (state == TRK_MISS) || (state == TRK_GRANTED);
+  endfunction
+
+  function automatic line_addr_t snoop_addr(input logic snp_victim, input line_addr_t victim_addr,
+                                            input line_addr_t addr);
+    snoop_addr = snp_victim ? victim_addr : addr;
   endfunction
 
   function automatic logic holds_victim(input vic_state_e vstate, input logic release_victim);
     holds_victim = release_victim || (vstate != VIC_NONE);
   endfunction
 
+  // lowest set bit, found by a tree of pairs so that the depth grows with log2 of the width
   function automatic logic [TRK_W-1:0] first_index(input logic [NUM_TRK-1:0] vector);
-    first_index = '0;
-    for (int i = NUM_TRK - 1; i >= 0; i--) if (vector[i]) first_index = TRK_W'(i);
+    logic [NUM_TRK-1:0] any;
+    logic [  TRK_W-1:0] index[NUM_TRK];
+    any = vector;
+    for (int i = 0; i < NUM_TRK; i++) index[i] = '0;
+    for (int level = 0; level < TRK_W; level++) begin
+      for (int i = 0; i < (NUM_TRK >> (level + 1)); i++) begin
+        index[i] = any[2*i] ? index[2*i] : (index[2*i+1] | (TRK_W'(1) << level));
+        any[i]   = any[2*i] || any[2*i+1];
+      end
+    end
+    first_index = any[0] ? index[0] : '0;
   endfunction
 
 endpackage

@@ -62,6 +62,8 @@ UNITS := bd_wbb bd_regs bd_reset_ctl bd_fab_in bd_core_ingress bd_fab_out \
 SYN_UNITS ?= $(UNITS)
 PNR_UNITS ?= $(UNITS)
 EQ_UNITS ?= $(UNITS)
+# 0 checks the netlist of an earlier synthesis, such as that of a layout
+EQ_SYNTH ?= 1
 
 # parameters of a unit as bd_l2 sets them, where they differ from the defaults
 PARAMS_bd_regs := NUM_ERR_SRC=13
@@ -133,7 +135,7 @@ equiv: $(addprefix equiv-synth-,$(EQ_UNITS))
 equiv-routed: $(addprefix equiv-routed-,$(EQ_UNITS))
 
 equiv-synth-%:
-	$(call synthesize,$*,$(RTL_FULL),$(SYN_BUILD)/$*,any)
+	$(if $(filter 1,$(EQ_SYNTH)),$(call synthesize,$*,$(RTL_FULL),$(SYN_BUILD)/$*,any))
 	$(call equivalence,$*,$(SYN_BUILD)/$*/$*.v,$(EQ_BUILD)/$*/synth)
 
 # the routed netlist is compared against the synthesis that the layout used

@@ -65,8 +65,9 @@ EQ_UNITS ?= $(UNITS)
 # 0 checks the netlist of an earlier synthesis, such as that of a layout
 EQ_SYNTH ?= 1
 
-# parameters of a unit as bd_l2 sets them, where they differ from the defaults
-PARAMS_bd_regs := NUM_ERR_SRC=13
+# parameters of a unit as bd_l2 sets them, where they differ from the
+# defaults (NUM_ERR_SRC is ERR_BANK0 + NUM_BANKS there)
+PARAMS_bd_regs := NUM_ERR_SRC=14
 
 # $(1) top, $(2) file list, $(3) folder, $(4) "any" to pass a missed clock
 synthesize = @echo "synthesis of $(1) from $(2) in $(3)"; mkdir -p $(3) && \

@@ -79,8 +79,6 @@ Verification gaps
        Verilator.
      - Coverage therefore builds it once and runs every test from the same
        binary.
-   * - The testbench declares no cover points.
-     - Coverage is measured on lines and branches only.
    * - The home's replay rule (rule 8 of ``interface.rst``) leaves copies
        sent before a ClusterReset to the epoch check.
      - The epoch is two bits, so four cache resets within the 1,024-cycle
@@ -95,3 +93,18 @@ Verification gaps
      - The real bank keeps a record's way out of victim choice
        (``trk_locked_ways``). The tracker checker therefore counts a hold
        only until the GrantAck.
+   * - No passing test keeps all 64 trackers and RAC entries busy, or backs
+       off at the 256-cycle cap at the top level (``make coverage``).
+     - Only ``top_remote_bw``, marked ``known``, keeps 64 misses in flight.
+       The top-level tests escalate before the cap, and only the ``rac``
+       unit test reaches it.
+   * - No test resets the registers after a cache reset
+       (``make coverage``).
+     - The epoch is still 0 at every register reset of ``top_review_e`` and
+       ``top_reset_apb``, so a register reset that cleared the epoch would
+       not be seen.
+   * - Some cases are reached only by random tests or by synthetic reports
+       (``make coverage``).
+     - ``top_victim_upg`` never has an upgrade open when its line is chosen
+       as a victim. No top-level test sends a forward while the snoops of an
+       eviction are open, or logs a format or core error.

@@ -1,5 +1,6 @@
 module tb;
   import bd_pkg::*;
+  import bd_unit_pkg::*;
 
   // storage layout: 4,096 rows of 582 bits on two rows of 2048x39 macros in
   // the full build, 1,024 rows on four rows of 256x256 in the reduced one
@@ -39,7 +40,6 @@ module tb;
   line_t model_data[int];
   logic [BEATS-1:0] model_poison[int];
   logic [LINE_INDEX_W-1:0] pool[POOL];
-  int errors;
   int reads_checked;
 
   // backdoor bit flip into the macro models
@@ -76,8 +76,7 @@ module tb;
     end
   end
 
-  initial clk = 1'b0;
-  always #5 clk = !clk;
+  initial run_clock(clk);
 
   assign cfg.cluster_id = '0;
   assign cfg.epoch = '0;
@@ -89,11 +88,6 @@ module tb;
     for (int b = 0; b < LINE_W; b += 32) value = LINE_W'({value, $urandom()});
     return value;
   endfunction
-
-  task automatic fail(input string what);
-    errors++;
-    if (errors <= 10) $display("FAIL: %0t %s", $time, what);
-  endtask
 
   task automatic flip_stored(input int index, input int bit_index);
     flip_index = index;
@@ -160,17 +154,39 @@ module tb;
     end
   endtask
 
+  // the request is dropped while arming, because a write still held from the
+  // last task would be repeated and take the injection
   task automatic arm_inject(input logic [1:0] bits);
     @(negedge clk);
+    req_valid = 1'b0;
+    req_write = 1'b0;
     cfg.ecc_inject_valid = 1'b1;
-    cfg.ecc_inject_bits  = bits;
+    cfg.ecc_inject_bits = bits;
     @(negedge clk);
     cfg.ecc_inject_valid = 1'b0;
     cfg.ecc_inject_bits  = '0;
   endtask
 
+  // a clean write issued in the cycle of the arming pulse and held for cycles
+  task automatic arm_while_writing(input int index, input logic [1:0] bits, input int cycles);
+    @(negedge clk);
+    cfg.ecc_inject_valid = 1'b1;
+    cfg.ecc_inject_bits = bits;
+    req_valid = 1'b1;
+    req_write = 1'b1;
+    req_index = LINE_INDEX_W'(index);
+    req_data = random_line();
+    req_poison = '0;
+    model_data[index] = req_data;
+    model_poison[index] = '0;
+    @(negedge clk);
+    cfg.ecc_inject_valid = 1'b0;
+    cfg.ecc_inject_bits  = '0;
+    repeat (cycles - 1) @(negedge clk);
+    req_valid = 1'b0;
+  endtask
+
   initial begin
-    errors = 0;
     reads_checked = 0;
     flip_count = 0;
     rst_n = 1'b0;
@@ -184,12 +200,19 @@ module tb;
     repeat (3) @(negedge clk);
     rst_n   = 1'b1;
 
-    // ends, tile boundary and random lines
+    // ends, tile boundary and distinct random lines
     pool[0] = '0;
     pool[1] = LINE_INDEX_W'(NUM_LINES - 1);
     pool[2] = LINE_INDEX_W'(TILE_DEPTH - 1);
     pool[3] = LINE_INDEX_W'(TILE_DEPTH % NUM_LINES);
-    for (int p = 4; p < POOL; p++) pool[p] = LINE_INDEX_W'($urandom_range(NUM_LINES - 1));
+    for (int p = 4; p < POOL; p++) begin
+      logic taken;
+      do begin
+        pool[p] = LINE_INDEX_W'($urandom_range(NUM_LINES - 1));
+        taken   = 1'b0;
+        for (int q = 0; q < p; q++) if (pool[q] == pool[p]) taken = 1'b1;
+      end while (taken);
+    end
     for (int p = 0; p < POOL; p++) write_line(int'(pool[p]), random_line(), BEATS'($urandom()));
 
     // random traffic, back to back
@@ -205,7 +228,8 @@ module tb;
       endcase
     end
 
-    // injected single flips in word 0
+    // injected single flips in word 0, armed right after a write
+    write_line(int'(pool[4]), random_line(), 2'b00);
     arm_inject(2'b01);
     write_line(int'(pool[5]), random_line(), 2'b00);
     write_line(int'(pool[6]), random_line(), 2'b00);
@@ -223,22 +247,15 @@ module tb;
     read_expect(int'(pool[8]), 8'h00, 8'h01);
 
     // arming and writing in one cycle: the write is clean and the next one flips
-    @(negedge clk);
-    cfg.ecc_inject_valid = 1'b1;
-    cfg.ecc_inject_bits = 2'b01;
-    req_valid = 1'b1;
-    req_write = 1'b1;
-    req_index = pool[9];
-    req_data = random_line();
-    req_poison = '0;
-    model_data[int'(pool[9])] = req_data;
-    model_poison[int'(pool[9])] = '0;
-    @(negedge clk);
-    cfg.ecc_inject_valid = 1'b0;
-    req_valid = 1'b0;
+    arm_while_writing(int'(pool[9]), 2'b01, 1);
     write_line(int'(pool[10]), random_line(), 2'b00);
     read_expect(int'(pool[9]), 8'h00, 8'h00);
     read_expect(int'(pool[10]), 8'h01, 8'h00);
+    read_expect(int'(pool[4]), 8'h00, 8'h00);
+
+    // a write held through the pulse and the next cycle is flipped the second time
+    arm_while_writing(int'(pool[31]), 2'b10, 2);
+    read_expect(int'(pool[31]), 8'h01, 8'h00);
 
     // stored flips in every word, singles and doubles
     for (int w = 0; w < WORDS_PER_LINE; w++) begin
@@ -292,13 +309,8 @@ module tb;
     read_expect(int'(pool[30]), '0, '0);
 
     idle();
-    if (errors == 0 && reads_checked > RANDOM_OPS / 4) begin
-      $display("PASS: data_array, %0d reads checked", reads_checked);
-      $finish;
-    end else begin
-      $display("FAIL: data_array, %0d errors in %0d reads", errors, reads_checked);
-      $fatal(1, "data_array test failed");
-    end
+    if (reads_checked <= RANDOM_OPS / 4) fail($sformatf("only %0d reads checked", reads_checked));
+    finish("data_array", $sformatf("%0d reads checked", reads_checked));
   end
 
 endmodule

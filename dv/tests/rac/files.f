@@ -21,4 +21,5 @@ rtl/rac/bd_rac_check.sv
 rtl/rac/bd_rac_fill.sv
 rtl/rac/bd_rac.sv
 rtl/rac/bd_rac_chk.sv
+dv/tests/common/bd_unit_pkg.sv
 dv/tests/rac/tb.sv

@@ -55,20 +55,34 @@ PNR_BUILD := $(BUILD)/pnr
 SYN_SDC := syn/bd_l2.sdc
 SYN_PATHS ?= 20
 UNIT ?= bd_bank
-PNR_UNITS ?= bd_wbb
 
-# $(1) top, $(2) file list, $(3) folder
+# units synthesized, laid out and checked one by one
+UNITS := bd_wbb bd_regs bd_reset_ctl bd_fab_in bd_core_ingress bd_fab_out \
+	bd_core_egress bd_rac bd_fwd bd_tracker bd_bank
+SYN_UNITS ?= $(UNITS)
+PNR_UNITS ?= $(UNITS)
+EQ_UNITS ?= $(UNITS)
+# 0 checks the netlist of an earlier synthesis, such as that of a layout
+EQ_SYNTH ?= 1
+
+# parameters of a unit as bd_l2 sets them, where they differ from the
+# defaults (NUM_ERR_SRC is ERR_BANK0 + NUM_BANKS there)
+PARAMS_bd_regs := NUM_ERR_SRC=14
+
+# $(1) top, $(2) file list, $(3) folder, $(4) "any" to pass a missed clock
 synthesize = @echo "synthesis of $(1) from $(2) in $(3)"; mkdir -p $(3) && \
 	SYNTH_TOP=$(1) SYNTH_FILES=$(2) SYNTH_OUT=$(3) SYNTH_SDC=$(SYN_SDC) \
+	SYNTH_PARAMS='$(PARAMS_$(1))' \
 	SYNTH_LIBS='$(ASAP7_WC_LIBS)' SYNTH_MACRO_LIBS='$(MACRO_LIBS)' \
 	SYNTH_LEFS='$(ASAP7_TECH_LEF) $(ASAP7_SC_LEF) $(MACRO_LEFS)' \
 	SYNTH_RC_FILE=$(ASAP7_RC) SYNTH_DONT_USE='$(ASAP7_DONT_USE)' \
 	SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_PATHS=$(SYN_PATHS) \
 	$(SYNTH_CMD) > $(3)/synth.log 2>&1 || { tail -n 20 $(3)/synth.log; exit 1; }; \
 	$(SYNTH_SUMMARY) $(3) --log $(3)/synth.log > $(3)/summary.txt; \
-	status=$$?; cat $(3)/summary.txt; exit $$status
+	status=$$?; cat $(3)/summary.txt; \
+	if [ $$status -eq 2 ] && [ "$(4)" = any ]; then status=0; fi; exit $$status
 
-.PHONY: synth synth-full synth-reduced synth-unit pnr
+.PHONY: synth synth-full synth-reduced synth-unit synth-units pnr
 
 synth: synth-full synth-reduced
 
@@ -78,8 +92,12 @@ synth-full:
 synth-reduced:
 	$(call synthesize,bd_l2,$(RTL_REDUCED),$(SYN_BUILD)/reduced)
 
-synth-unit:
-	$(call synthesize,$(UNIT),$(RTL_FULL),$(SYN_BUILD)/$(UNIT))
+synth-unit: synth-unit-$(UNIT)
+
+synth-units: $(addprefix synth-unit-,$(SYN_UNITS))
+
+synth-unit-%:
+	$(call synthesize,$*,$(RTL_FULL),$(SYN_BUILD)/$*)
 
 # layout of each unit in PNR_UNITS from its own synthesis
 layout = $(MAKE) -C $(PNR_BUILD)/$(1) -f $(FLOW_HOME)/Makefile \
@@ -91,28 +109,71 @@ pnr: $(addprefix pnr-,$(PNR_UNITS))
 
 pnr-%:
 	$(call synthesize,$*,$(RTL_FULL),$(SYN_BUILD)/$*)
-	mkdir -p $(PNR_BUILD)/$*
+	rm -rf $(PNR_BUILD)/$* && mkdir -p $(PNR_BUILD)/$*
+	git rev-parse HEAD > $(PNR_BUILD)/$*/commit.txt
 	$(call layout,$*) > $(PNR_BUILD)/$*/flow.log 2>&1 || \
 		{ tail -n 30 $(PNR_BUILD)/$*/flow.log; exit 1; }
+	$(MAKE) signoff-$*
+
+# sign-off report of a finished layout
+signoff-%:
 	$(call layout,$*) run RUN_SCRIPT=$(abspath syn/pnr/report.tcl) RUN_LOG_NAME_STEM=signoff \
 		> $(PNR_BUILD)/$*/signoff.log 2>&1; \
-	status=$$?; sed -n '/^corner /,$$p' $(PNR_BUILD)/$*/signoff.log; exit $$status
+	status=$$?; sed -n '/^corner /,$$p' $(PNR_BUILD)/$*/signoff.log | grep -v '^\[WARNING'; \
+	exit $$status
 
-# equivalence of a unit's synthesized and routed netlists with its RTL
+# equivalence of each unit's synthesized and routed netlists with its RTL
 EQ_BUILD := $(BUILD)/eq
-EQ_UNIT ?= bd_wbb
-EQ_ROUTED := $(PNR_BUILD)/$(EQ_UNIT)/results/asap7/$(EQ_UNIT)/base/6_final.v
-equivalence = EQ_FILES=$(RTL_FULL) EQ_LIBS='$(ASAP7_WC_LIBS)' EQ_MACRO_LIBS='$(MACRO_LIBS)' \
-	EQ_THREADS=$(SYNTH_THREADS) $(EQ_CMD) $(EQ_UNIT) $(1) $(SYN_BUILD)/$(EQ_UNIT)/stages $(2)
+routed_netlist = $(PNR_BUILD)/$(1)/results/asap7/$(1)/base/6_final.v
+equivalence = EQ_FILES=$(RTL_FULL) EQ_PARAMS='$(PARAMS_$(1))' EQ_LIBS='$(ASAP7_WC_LIBS)' \
+	EQ_MACRO_LIBS='$(MACRO_LIBS)' EQ_THREADS=$(SYNTH_THREADS) \
+	$(EQ_CMD) $(1) $(2) $(SYN_BUILD)/$(1)/stages $(3)
 
 .PHONY: equiv equiv-routed
 
-equiv:
-	$(call synthesize,$(EQ_UNIT),$(RTL_FULL),$(SYN_BUILD)/$(EQ_UNIT))
-	$(call equivalence,$(SYN_BUILD)/$(EQ_UNIT)/$(EQ_UNIT).v,$(EQ_BUILD)/$(EQ_UNIT)/synth)
+equiv: $(addprefix equiv-synth-,$(EQ_UNITS))
 
-equiv-routed:
-	$(call equivalence,$(EQ_ROUTED),$(EQ_BUILD)/$(EQ_UNIT)/routed)
+equiv-routed: $(addprefix equiv-routed-,$(EQ_UNITS))
+
+equiv-synth-%:
+	$(if $(filter 1,$(EQ_SYNTH)),$(call synthesize,$*,$(RTL_FULL),$(SYN_BUILD)/$*,any))
+	$(call equivalence,$*,$(SYN_BUILD)/$*/$*.v,$(EQ_BUILD)/$*/synth)
+
+# the routed netlist is compared against the synthesis that the layout used
+equiv-routed-%:
+	$(call equivalence,$*,$(call routed_netlist,$*),$(EQ_BUILD)/$*/routed)
+
+# gate-level runs of the synthesized full build, outside CI
+GATE_BUILD := $(BUILD)/gate
+GATE_NETLIST := $(SYN_BUILD)/full/bd_l2.v
+GATE_TEST ?= wb_l1_victim
+GATE_SEED ?= 1
+GATE_RESETS := power cache apb
+
+# $(1) log, the rest for the simulator; passes on exit 0 with a PASS line and no FAIL
+gate_run = $(call GATE_SIM_CMD,$(2),$(3),$(GATE_SEED),$(4)) > $(1) 2>&1; status=$$?; \
+	if [ $$status -eq 0 ] && grep -q PASS $(1) && ! grep -q FAIL $(1); then \
+		echo "PASS  $(notdir $(1))"; else echo "FAIL  $(notdir $(1))"; tail -n 20 $(1); exit 1; fi
+
+.PHONY: gate-netlist gate-test gate-reset
+
+gate-netlist:
+	@test -f $(GATE_NETLIST) || { echo "$(GATE_NETLIST) is missing: run make synth-full"; exit 1; }
+	@mkdir -p $(GATE_BUILD)
+	@{ echo -Irtl; echo rtl/bd_pkg.sv; echo $(GATE_NETLIST); \
+		for cell in $(ASAP7_CELL_MODELS); do echo $$cell; done; } > $(GATE_BUILD)/netlist.f
+
+# the testbench of the top-level tests, without the checkers bound into the RTL
+gate-test: gate-netlist
+	@grep -v -e '^-f rtl/' -e '^-f dv/bind/' dv/tb/files.f > $(GATE_BUILD)/tb.f
+	@$(call gate_run,$(GATE_BUILD)/$(GATE_TEST).log,-f $(GATE_BUILD)/netlist.f -f $(GATE_BUILD)/tb.f,\
+		dv/tlm/bd_tlm.c,+test=$(GATE_TEST))
+
+gate-reset: gate-netlist
+	@for reset in $(GATE_RESETS); do \
+		$(call gate_run,$(GATE_BUILD)/reset_$$reset.log,-f $(GATE_BUILD)/netlist.f -f dv/models/models.f \
+			dv/gate/reset_tb.sv,,+reset=$$reset) || exit 1; \
+	done
 
 # line and branch coverage of the RTL under Verilator, and the cover points
 COVERAGE_BUILD := $(BUILD)/coverage

@@ -77,9 +77,7 @@ Libraries and settings
 The standard cells are the AO, INVBUF, OA, SEQ and SIMPLE libraries of the
 RVT SS corner, with the platform's barred cells (``*x1p*_ASAP7*``,
 ``*xp*_ASAP7*``, ``SDF*``, ``ICG*``). Registers keep the polarity of the RTL,
-so that equivalence checks can pair them. Parity networks are rebuilt as
-trees, because the CRC functions of ``bd_pkg`` are written as a loop over
-the message bits (see below). The macros and their files are listed in
+so that equivalence checks can pair them. The macros and their files are listed in
 ``syn/asap7.mk``.
 
 Layout reads the same constraints. ``syn/pnr/config.mk`` sets the corners
@@ -135,11 +133,11 @@ class ends near zero slack.
      - Macros
      - Slack (ps)
    * - full, 1 MiB
-     - 844,446
-     - 121,874
-     - 558,867
+     - 829,473
+     - 120,839
+     - 555,950
      - 192
-     - +31
+     - +19
    * - reduced, 256 KiB
      - 786,294
      - 109,721
@@ -147,23 +145,17 @@ class ends near zero slack.
      - 104
      - +34
    * - ``bd_bank``
-     - 43,057
-     - 8,580
-     - 114,359
+     - 42,908
+     - 8,444
+     - 114,295
      - 40
      - +6
-   * - ``bd_core_egress``
-     - 106,160
-     - 19,748
-     - 15,789
-     - 0
-     - +13
    * - ``bd_tracker``
-     - 264,363 (268,797 before)
-     - 20,513 (17,739 before)
-     - 35,300
+     - 268,797
+     - 17,739
+     - 36,396
      - 8
-     - +39 (-282 before)
+     - -282
    * - ``bd_wbb``
      - 19,474
      - 3,518
@@ -219,29 +211,35 @@ launching register or port and the end.
      - End
      - Slack (ps)
      - Depth
-   * - ``g_bank[2].u_bank.u_back.evt.evt[98]``
-     - ``fab_req_out_msg[21]``
-     - +31
-     - 31
-   * - ``fab_rsp_in_msg[120]``
-     - ``u_fab_in.rsp_syndrome_q[1]``
-     - +42
-     - 35
+   * - ``u_tracker.g_entry[14].u_entry.q[51]``
+     - ``g_bank[1].u_bank.p2_victim_addr_q[24]``
+     - +19
+     - 44
+   * - ``fab_rsp_in_msg[111]``
+     - ``u_fab_in.rsp_syndrome_q[2]``
+     - +85
+     - 37
+   * - ``cluster_id[2]``
+     - ``u_fab_out.u_rsp_buf.mem[0][30]``
+     - +161
+     - 12
    * - ``rst_n``
-     - ``u_tracker.g_entry[34].u_entry.q[10]``
-     - +53
-     - 47
-   * - ``g_bank[0].u_bank.u_front.p1_pass_q[565]``
-     - ``g_bank[0].u_bank.u_front.pipe.p2_trk_mergeable``
-     - +54
-     - 40
-   * - ``u_tracker.g_release[0].u_release.b_index_q[2]``
-     - ``u_tracker.g_release[0].u_release.b_addr_q[26]``
-     - +74
-     - 53
+     - ``apb_prdata[0]``
+     - +169
+     - 10
+   * - ``rst_n``
+     - ``core_req_ready[2]``
+     - +200
+     - 7
+   * - ``u_egress.slot_state_q[58]``
+     - ``core_rsp_data[1854]``
+     - +521
+     - 14
 
-The first path runs from a bank's registered event through the RAC's miss
-offer and the CRC of the fabric out into the REQ port.
+The first path runs from a tracker entry's lock fields through the P1 lookup
+(address compare of all 64 entries and the ways that locks hold), victim
+choice and the 16-way tag multiplexer into the P2 victim address. The
+reduced build has the same worst path (+34 ps, depth 38).
 
 Paths that miss 384 MHz
 -----------------------
@@ -255,41 +253,30 @@ miss it in other runs and need an RTL change.
    * - Path
      - Miss
      - Change in the RTL
-   * - ``fab_dat_in_msg[634]`` to ``dat_syndrome_q`` of ``bd_fab_in`` (and
-       the CRC of ``bd_fab_out``), without the rebuild of parity networks
-     - 7,510 ps, depth 180
-     - Write ``crc_hdr`` and ``crc_dat`` as one XOR reduction per CRC bit
-       over the message masked by a constant table, so that the CRC is a
-       tree of depth log2 of the message width whatever the synthesis
-       settings.
+   * - ``lookup[1].addr[7]`` to ``lookup[1].trk_mergeable`` of
+       ``bd_tracker`` synthesized alone, with 781 ps at both ports
+     - 282 ps, depth 33
+     - Compute ``trk_remote`` and ``trk_mergeable`` for each entry in
+       parallel with the address compare and pick them with the one-hot
+       first match, instead of encoding the owner's index and reading
+       ``entries[owner]`` through a 64-way multiplexer.
+   * - ``g_bank[0].u_bank.p2_pass_q[561]`` to ``g_bank[2].u_bank.p1_dir_q``,
+       timed under ideal clocks before buffering
+     - 1,032 ps, depth 35
+     - Bank 0's P1 hold (the set compare against P2) opens its P0, whose
+       reservation request passes the egress arbiter, which serves
+       lower-numbered writers first in the same cycle, to the grant of bank 2
+       and its P0 issue. Grant reservations a cycle after the request, or give
+       each bank reservation credits of its own, so that no bank's P0 waits on
+       another bank's pipeline.
 
-Under ideal clocks before buffering, the worst path of the full build runs
-from the fabric-in DAT header register through the RAC's direct-path checks
-to its serve list (605 ps short), and the RAC's reservation in the same
-cycle reaches the egress slot states and turn pointers 442 ps short. Both
-meet by the estimate. No bank's P0 issue depends on another bank's pipeline
-in the same cycle, and no path between two banks is among the 200 worst
-endpoints (``build/syn/full/ends.txt``).
+The last path meets by the estimate only once its nets of 46 and 109 loads
+are buffered, so it is the first to watch in a layout of the whole top.
 
-The tracker synthesized alone has only the 40% of the cycle that the port
-budgets leave for its lock lookup, which is also its budget in a layout unit
-by unit. The lookup computes each entry's answers (``trk_remote``,
-``trk_mergeable``) beside the address compare and selects them with an AND-OR
-over the match vector, and the owner's index comes from a tree of pairs
-(``first_index``). Its worst path now runs from ``lookup[0].addr`` to
-``trk_owner`` with +39 ps and depth 19 (``make synth-unit UNIT=bd_tracker``).
-
-Snoop slots of the tracker are loaded by one entry a cycle and snoop
-responses are checked one a cycle, so each part reads the entry array once.
-The two parts take 6,054 and 10,597 cells (each synthesized alone), where a
-read per core took 26,246 and 29,920, and the tracker took 223,147 cells and
-17,697 registers without release records. The release records (``rel_addr``
-and ``rel_way`` of 64 entries) take 2,816 registers and about 41,000 cells,
-mostly the compare of each record's line in the four lookups and the four
-release engines. Most of the rest is the four release engines (about 19,000
-cells each, with the address compare of every entry and the 64 by 64 wait
-order), the 64 entries with their event selection (about 620 cells each),
-the pass slots (22,601) and the age matrix (16,267).
+In the whole top the tracker lookup runs from a bank's P1 register to its P2
+register with the whole cycle, and meets. Alone, the tracker has only the
+40% of the cycle that the port budgets leave, which is also its budget in a
+layout unit by unit.
 
 Layout results
 --------------

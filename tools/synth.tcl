@@ -5,7 +5,7 @@ proc setting {name} {
   return $::env($name)
 }
 
-# file list as the simulators read it: -I, +incdir+, +define+ and sources
+# file list as the simulators read it: -f, -I, +incdir+, +define+ and sources
 proc read_file_list {path} {
   set channel [open $path r]
   set text [read $channel]
@@ -14,10 +14,19 @@ proc read_file_list {path} {
   set includes {}
   set defines {}
   set sources {}
+  set nested 0
   foreach line [split $text "\n"] {
     regsub {(//|#).*$} $line {} line
     foreach word [regexp -all -inline {\S+} $line] {
-      if {[regexp {^-I(.+)$} $word -> folder]} {
+      if {$nested} {
+        lassign [read_file_list $word] more_includes more_defines more_sources
+        lappend includes {*}$more_includes
+        lappend defines {*}$more_defines
+        lappend sources {*}$more_sources
+        set nested 0
+      } elseif {$word eq "-f"} {
+        set nested 1
+      } elseif {[regexp {^-I(.+)$} $word -> folder]} {
         lappend includes $folder
       } elseif {[regexp {^\+incdir\+(.+)$} $word -> folders]} {
         foreach folder [split [string trimright $folders +] +] {
@@ -56,10 +65,8 @@ set_dont_use [setting SYNTH_DONT_USE]
 read_lef {*}[setting SYNTH_LEFS]
 flow_source [setting SYNTH_RC_FILE]
 
-# Parity networks are rebuilt as trees. The CRC functions are written as a
-# loop over the message bits, and that chain as written misses the clock by
-# some 7 ns in fab_in and fab_out.
-set_design_rules -same_polarity -rebuild parities
+# registers keep the polarity of the RTL, so that equivalence can pair them
+set_design_rules -same_polarity
 
 set options [list -top $top -ignore_assertions]
 foreach folder $includes {
@@ -67,6 +74,11 @@ foreach folder $includes {
 }
 foreach name $defines {
   lappend options -define $name
+}
+if {[info exists ::env(SYNTH_PARAMS)]} {
+  foreach value $::env(SYNTH_PARAMS) {
+    lappend options -parameter $value
+  }
 }
 read_rtl {*}$options {*}$sources
 read_sdc [setting SYNTH_SDC]

@@ -1,17 +1,27 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
 read_spef $::env(RESULTS_DIR)/6_final.spef
-set_propagated_clock [all_clocks]
+foreach corner $::env(PNR_CORNERS) {
+  set_mode $corner
+  set_propagated_clock [all_clocks]
+}
 
 set failures {}
 
 # timing at each corner
 puts [format "%-8s %10s %10s %10s %10s" corner setup_ws setup_tns hold_ws hold_tns]
-foreach corner $::env(CORNERS) {
+foreach corner $::env(PNR_CORNERS) {
   set setup [worst_slack -max -corner $corner]
   set hold [worst_slack -min -corner $corner]
   set setup_total [total_negative_slack -max -corner $corner]
   set hold_total [total_negative_slack -min -corner $corner]
+  # a corner with no timed path gives no figure, which must not pass
+  foreach value [list $setup $hold $setup_total $hold_total] {
+    if { ![string is double -strict $value] || abs($value) > 1e6 } {
+      puts "sign-off failed: no timing figure at $corner ($value)"
+      exit 1
+    }
+  }
   puts [format "%-8s %10.1f %10.1f %10.1f %10.1f" $corner \
     $setup $setup_total $hold $hold_total]
   if { $setup < 0 } {
@@ -22,7 +32,7 @@ foreach corner $::env(CORNERS) {
   }
 }
 
-foreach corner $::env(CORNERS) {
+foreach corner $::env(PNR_CORNERS) {
   puts "\nworst setup path at $corner"
   report_checks -path_delay max -corner $corner -format end -group_path_count 5
   puts "\nworst hold path at $corner"
@@ -50,13 +60,29 @@ if { ![file exists $drc_file] } {
   set violations -1
 } else {
   set channel [open $drc_file r]
-  set violations [regexp -all -line {^\s*violation type:} [read $channel]]
+  set text [read $channel]
   close $channel
+  set violations [regexp -all -line {^\s*violation type:} $text]
+  if { $violations == 0 && [string trim $text] ne "" } {
+    lappend failures "router DRC report not understood"
+  }
 }
 
 puts "\nunrouted nets $unrouted"
 puts "router DRC violations $violations"
-puts "instances [llength [$block getInsts]]"
+# cells without fillers, taps and decaps, and macros apart
+set cells 0
+set macros 0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if { [$master isBlock] } {
+    incr macros
+  } elseif { ![regexp {^(FILLER|TAPCELL|DECAP)} [$master getName]] } {
+    incr cells
+  }
+}
+puts "cells $cells"
+puts "macros $macros"
 puts "core area [format %.1f [expr { [ord::dbu_to_microns 1] ** 2 * [[$block getCoreArea] area] }]] um2"
 
 if { $unrouted > 0 } {

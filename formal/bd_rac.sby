@@ -18,6 +18,7 @@ prep -top bd_rac_formal
 
 [files]
 ../rtl/bd_pkg.sv
+../rtl/bd_crc_table.svh
 ../rtl/rac/bd_rac_pkg.sv
 ../rtl/if/bd_cfg_if.sv
 ../rtl/if/bd_evt_if.sv

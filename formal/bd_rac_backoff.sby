@@ -17,5 +17,6 @@ prep -top bd_rac_backoff_formal
 
 [files]
 ../rtl/bd_pkg.sv
+../rtl/bd_crc_table.svh
 ../rtl/rac/bd_rac_backoff.sv
 bd_rac_backoff_formal.sv

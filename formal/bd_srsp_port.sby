@@ -19,6 +19,7 @@ prep -top bd_srsp_port_formal
 
 [files]
 ../rtl/bd_pkg.sv
+../rtl/bd_crc_table.svh
 ../rtl/common/bd_fifo.sv
 ../rtl/io/bd_core_srsp.sv
 bd_srsp_port_formal.sv

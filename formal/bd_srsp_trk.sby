@@ -18,6 +18,7 @@ prep -top bd_srsp_trk_formal
 
 [files]
 ../rtl/bd_pkg.sv
+../rtl/bd_crc_table.svh
 ../rtl/trk/bd_trk_pkg.sv
 ../rtl/common/bd_rr_arb.sv
 ../rtl/trk/bd_trk_srsp.sv

@@ -18,6 +18,7 @@ prep -top bd_trk_lookup_formal
 
 [files]
 ../rtl/bd_pkg.sv
+../rtl/bd_crc_table.svh
 ../rtl/if/bd_lookup_if.sv
 ../rtl/trk/bd_trk_pkg.sv
 ../rtl/trk/bd_trk_lookup.sv

@@ -17,6 +17,7 @@ prep -top bd_trk_pending_formal
 
 [files]
 ../rtl/bd_pkg.sv
+../rtl/bd_crc_table.svh
 ../rtl/trk/bd_trk_pkg.sv
 ../rtl/trk/bd_trk_entry.sv
 bd_trk_pending_formal.sv

@@ -20,6 +20,7 @@ opt -fast
 
 [files]
 ../rtl/bd_pkg.sv
+../rtl/bd_crc_table.svh
 ../rtl/if/bd_cfg_if.sv
 ../rtl/if/bd_err_if.sv
 ../rtl/if/bd_fab_rx_if.sv

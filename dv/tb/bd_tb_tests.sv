@@ -2241,6 +2241,9 @@ module bd_tb_tests
         fillers++;
       end
       wait_quiet();
+
+      // the PutM can leave after the last filler's core is done, so its WbAck may still be due
+      for (int waited = 0; waited < 4000 && received_for(MSG_WBACK, victim) == 0; waited++) cycles(1);
       $display("round %0d: %s left after %0d fillers", round, hex_addr(victim), fillers);
 
       expect_that(count_sent(MSG_PUTM, victim, 0) == 1, $sformatf(

@@ -26,18 +26,28 @@ Targets and tests
        are specified and not built. The testbench's streams put the same
        request of all eight cores into one set of one bank, so passes also
        wait in P1 for each other.
-   * - Layout signs off for ``bd_wbb`` only (``make pnr``).
-     - Two attempts were made on ``bd_bank``. The second routes with no DRC
-       violation and meets setup at both corners and hold at the slow corner,
-       but misses hold at the fast corner by 22.8 ps (total -87.8 ps) on five
-       outputs. Every register and macro input meets hold. The port clock
-       gets the slow corner's tree latency at both corners, which is the
-       likely cause. No other unit and neither whole build has been laid out.
-       The full design (829,473 cells) is far past the size the flow takes
-       whole.
-   * - Equivalence is proved for ``bd_wbb`` only (``make equiv``,
-       ``make equiv-routed``).
-     - No other unit has been run.
+   * - ``bd_bank`` does not route (``make pnr-bd_bank``).
+     - Four layouts were made, two on the current RTL. Each left router DRC
+       violations on M4 at the pin edges of the directory regfiles, which
+       the macro placer packs close together whatever the halo: 692 in the
+       best layout of the current RTL and 323 in the best before it. Timing
+       is met before detailed routing. Placing the directory regfiles by
+       hand is the next step. The hold miss at BC of the earlier layout is
+       cured by a timing mode for each corner.
+   * - ``bd_core_egress``, ``bd_core_ingress`` and ``bd_tracker`` are not laid
+       out on the current RTL.
+     - Their RTL changed with the merge of ``main`` at ``33033dd``, and the
+       time left after the other units did not cover layouts of 100,000 to
+       270,000 cells. A layout of ``bd_core_ingress`` on the earlier RTL, in
+       one timing mode for both corners, was stopped after its clock tree
+       took 30,622 hold buffers.
+   * - Neither whole build is laid out.
+     - At 855,581 and 808,798 cells each is far past the size the flow
+       takes whole, so layout runs unit by unit.
+   * - Equivalence of ``bd_tracker`` is not proved (``make equiv``).
+     - The check of its 268,206 cells gave no answer in 46 minutes on one
+       thread before the merge, nor in 15 minutes on the current RTL. It
+       needs more threads, or the unit checked in parts.
 
 Design weaknesses
 -----------------
@@ -75,6 +85,13 @@ Verification gaps
 
    * - Item
      - Reason
+   * - The equivalence checks say nothing of the values after reset.
+     - They pair no registers and let the RTL start in whatever state
+       matches the netlist. The gate-level reset runs (``make gate-reset``)
+       check only that the control outputs are known after each reset.
+   * - The gate-level runs use the synthesized netlist, not a routed one.
+     - The whole top is not laid out, and the cell models run with their
+       timing off.
    * - The top-level testbench takes about 11 minutes to build under
        Verilator.
      - Coverage therefore builds it once and runs every test from the same

@@ -4,10 +4,43 @@ Synthesis and layout
 Bundaberg-L2 is synthesized for one clock of 384 MHz (2,604 ps) at the slow
 corner of the ASAP7 PDK (SS, 0.63 V, 100 C), with the RVT standard cells.
 The SRAM and register-file macros that the RAM wrappers choose are black
-boxes timed by their Liberty models. Layout runs the stock
-OpenROAD-flow-scripts on the synthesized netlist and signs off at the slow
-(WC) and fast (BC) corners. ``tools/README.rst`` names the tool behind each
-step.
+boxes timed by their Liberty models. The whole top is far too large to lay
+out in one piece, so each unit is synthesized, laid out and checked for
+equivalence as its own top. Layout runs the stock OpenROAD-flow-scripts on
+the synthesized netlist and signs off at the slow (WC) and fast (BC)
+corners. ``tools/README.rst`` names the tool behind each step.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Contents
+   * - ``bd_bank``
+     - one bank: pipeline, tag, data and directory arrays (bank 0)
+   * - ``bd_tracker``
+     - transaction tracker
+   * - ``bd_rac``
+     - remote access controller
+   * - ``bd_fwd``
+     - forward handler
+   * - ``bd_wbb``
+     - write-back buffer
+   * - ``bd_core_ingress``, ``bd_core_egress``
+     - core ports
+   * - ``bd_fab_in``, ``bd_fab_out``
+     - fabric ports
+   * - ``bd_regs``
+     - register block with the error log, with ``NUM_ERR_SRC = 14`` as
+       ``bd_l2`` sets it
+   * - ``bd_reset_ctl``
+     - reset controller
+
+The register block and the reset controller are separate modules under
+``bd_l2`` and are taken as two units. The list is ``UNITS`` in the
+Makefile. ``SYN_UNITS``, ``PNR_UNITS`` and ``EQ_UNITS`` default to it.
 
 Make targets
 ------------
@@ -25,23 +58,41 @@ Make targets
    * - ``make synth-unit UNIT=bd_bank``
      - synthesis of one unit as its own top
      - ``build/syn/UNIT``
+   * - ``make synth-units``
+     - the same for each unit in ``SYN_UNITS``
+     - ``build/syn/UNIT``
    * - ``make pnr``
-     - synthesis and layout of each unit in ``PNR_UNITS`` (``bd_wbb`` by
-       default), then the sign-off report
+     - synthesis, layout and sign-off of each unit in ``PNR_UNITS``, one
+       after the other (``make pnr-UNIT`` for one)
      - ``build/pnr/UNIT``
+   * - ``make signoff-UNIT``
+     - the sign-off report of a finished layout, again
+     - ``build/pnr/UNIT/signoff.log``
    * - ``make equiv``
-     - equivalence of the synthesized netlist of ``EQ_UNIT`` (``bd_wbb`` by
-       default) with its RTL
+     - synthesis of each unit in ``EQ_UNITS`` and equivalence of its
+       netlist with its RTL (``make equiv-synth-UNIT`` for one;
+       ``EQ_SYNTH=0`` checks the netlist of an earlier synthesis, such as
+       that of a layout)
      - ``build/eq/UNIT/synth``
    * - ``make equiv-routed``
-     - the same for the routed netlist
+     - equivalence of each routed netlist with its RTL
+       (``make equiv-routed-UNIT`` for one)
      - ``build/eq/UNIT/routed``
+   * - ``make gate-test``
+     - a top-level test (``GATE_TEST``, ``wb_l1_victim`` by default) on the
+       netlist of ``make synth-full``
+     - ``build/gate``
+   * - ``make gate-reset``
+     - each reset from unknown values on the same netlist
+     - ``build/gate``
 
 Every synthesis writes a summary of cells, area, slack and the worst paths
 (``summary.txt``). The target fails if a report is missing or cannot be
 read, and if the clock is missed by the estimate of the layout. Layout fails
-on any unrouted net, any router DRC violation, and negative setup or hold
-slack at either corner.
+on any unrouted net, any router DRC violation, negative setup or hold slack
+at either corner, a corner without timing figures, and a DRC report that
+cannot be read. The gate-level targets run outside CI and pass only on exit
+0 with a PASS line and no FAIL line.
 
 Constraints
 -----------
@@ -69,105 +120,183 @@ Port delays are therefore counted from the clock edge at the registers,
 which the virtual clock carries, and 30% of the period is left outside the
 block. The minimum of 0 ps makes hold safe against a neighbour register with
 no clock-to-output delay. The resets (``rst_n``, ``apb_rst_n``, ``por_n``)
-are synchronous and timed like any other input.
+are synchronous and timed like any other input. A unit laid out alone has
+the same budgets at its own ports, so it has 40% of the cycle for a path
+from port to port.
 
-Libraries and settings
-----------------------
+Synthesis settings
+------------------
 
 The standard cells are the AO, INVBUF, OA, SEQ and SIMPLE libraries of the
 RVT SS corner, with the platform's barred cells (``*x1p*_ASAP7*``,
 ``*xp*_ASAP7*``, ``SDF*``, ``ICG*``). Registers keep the polarity of the RTL,
-so that equivalence checks can pair them. The macros and their files are listed in
-``syn/asap7.mk``.
+so that equivalence checks can pair them. The macros and their files are
+listed in ``syn/asap7.mk``.
+
+The fabric CRC functions ``crc_hdr`` and ``crc_dat`` of ``bd_pkg`` compute
+each check bit as the CRC of the all-zero message XORed with the parity of
+the message under a constant mask. The masks are in
+``rtl/bd_crc_table.svh``, written by ``rtl/gen_crc_table.py`` from the
+header and line widths. The table must be written again whenever
+``fab_hdr_t`` changes width; the test ``crc`` then fails until it is.
+
+Layout settings
+---------------
 
 Layout reads the same constraints. ``syn/pnr/config.mk`` sets the corners
 ``WC BC``, the macros' LEF and Liberty files (``ADDITIONAL_LEFS``,
-``ADDITIONAL_LIBS``), a macro halo of 2 um and a core utilization of 40%,
-which can be overridden per run. A unit that needs settings of its own has
-them in ``syn/pnr/UNIT.mk``, which ``config.mk`` reads ahead of its
-defaults. ``syn/pnr/report.tcl`` times the routed design with its extracted
-parasitics at both corners and counts unrouted nets and router DRC
-violations.
+``ADDITIONAL_LIBS``), a macro halo of 2 um, a core utilization of 40% and a
+placement density of 0.6. A unit that needs settings of its own has them in
+``syn/pnr/UNIT.mk``, which ``config.mk`` reads ahead of its defaults.
+``syn/pnr/report.tcl`` times the routed design with its extracted
+parasitics at both corners and counts unrouted nets, router DRC violations,
+cells (fillers, taps and decaps left out) and macros.
 
-.. list-table:: Layout settings of ``bd_bank`` (``syn/pnr/bd_bank.mk``)
+Each corner is timed in a mode of its own (``syn/pnr/corners.tcl``, read
+at every step in place of the platform's RC settings, which it then reads
+itself). The port clock then takes the latency of the WC tree at WC and of
+the BC tree at BC. With both corners in the flow's one mode (``CORNERS``)
+the port clock took the fast tree's latency where it launches inputs and
+the slow tree's where it captures outputs, at both corners. Every port path
+was then padded for hold at one corner against a latency that no neighbour
+has there, and the flow's hold repair stopped at its budget of 20% of the
+cells with outputs short of hold at BC (``bd_bank`` by 22.8 ps, ``bd_wbb``
+by 36.1 ps, and 30,622 hold buffers in ``bd_core_ingress``, whose tree
+latencies differ by 230 ps). ``bd_wbb`` took 13,291 hold buffers in one mode
+and 5,508 in two, although its RTL also changed between the two runs. The flow's metrics report power
+without naming a mode, so they are skipped (``SKIP_REPORT_METRICS``).
+
+``syn/pnr/hold.tcl`` runs after the clock tree. It propagates the tree in
+every mode, since the flow does so in the first alone, and repairs hold
+again with a margin of 10 ps (``HOLD_SLACK_MARGIN``) for the change that
+routing brings.
+
+.. list-table:: Settings of single units
    :header-rows: 1
 
-   * - Setting
-     - Value
+   * - Unit
+     - Setting
      - Reason
-   * - die (``DIE_AREA``)
-     - 660 um by 660 um, 26% of the core in cells and macros
-     - fixed, so that the macro fence can be given in microns
-   * - macro fence (``RTLMP_ARGS``)
-     - 30 um inside the core on every side
-     - leaves a ring for the port buffers and the wires to the pins
-   * - macro halo
-     - 10 um, in full on every side (``-use_full_halo``)
-     - every macro has its pins on one edge, on M4, and the pins of the
-       directory regfiles cannot be reached across a gap under 20 um
-   * - pins (``syn/pnr/pins_bd_bank.tcl``)
-     - ``fill`` and ``done`` passes on the top edge, ``fwd`` and ``wb``
-       passes on the left, the ``replay`` pass, ``fwd_data.data`` and
-       ``evt.evt`` on the right, every other port on the bottom; pins at
-       least 0.36 um apart (``PLACE_PINS_ARGS``)
+   * - ``bd_bank``
+     - die of 660 um by 660 um, macros fenced 60 um inside the core
+       (``RTLMP_ARGS``)
+     - a ring for the port buffers and the wires from the pins, clear of
+       the macros' pin edges
+   * - ``bd_bank``
+     - macro halo of 30 um at the left and right edges and 10 um at the
+       others, in full (``-use_full_halo``)
+     - every macro has its pins on one edge, on M4, between its own M4
+       supply straps, and the router cannot reach the pins of the directory
+       regfiles where another macro or a crowd of wires faces them
+   * - ``bd_bank``
+     - pins by bus on the four edges (``syn/pnr/pins_bd_bank.tcl``), at
+       least 0.36 um apart
      - without constraints 5,003 of the 5,037 pins went to the top edge
+   * - ``bd_core_ingress``, ``bd_fwd``, ``bd_fab_out``, ``bd_fab_in``,
+       ``bd_reset_ctl``
+     - a square die of 520, 416, 150, 136 and 46 um
+     - set by the pins rather than the cells, at 0.11 to 0.13 um of edge a
+       pin (4,767 pins in ``bd_fab_in``)
 
-The pin script is read both after floorplanning (``IO_CONSTRAINTS``), so
-that the macro placer keeps clear of the pin edges, and just before pin
-placement (``PRE_IO_PLACEMENT_TCL``).
+The bank's pin script is read both after floorplanning
+(``IO_CONSTRAINTS``), so that the macro placer keeps clear of the pin
+edges, and just before pin placement (``PRE_IO_PLACEMENT_TCL``).
 
 Synthesis results
 -----------------
 
 Slack is the estimate of the layout (wires, clock tree and port buffers).
-Each build is balanced, so spare time is traded for area and every path
-class ends near zero slack.
+Each build is balanced, so spare time is traded for area and most units end
+near zero slack. Every figure comes from ``make synth`` for the builds and
+from ``make synth-unit UNIT=...`` for the units.
 
 .. list-table::
    :header-rows: 1
 
-   * - Build
+   * - Build or unit
      - Cells
      - Registers
-     - Area (um2)
      - Macros
      - Slack (ps)
+     - Target
    * - full, 1 MiB
-     - 829,473
-     - 120,839
-     - 555,950
+     - 855,581
+     - 126,771
      - 192
-     - +19
+     - +55
+     - ``make synth-full``
    * - reduced, 256 KiB
-     - 786,294
-     - 109,721
-     - 263,852
+     - 808,798
+     - 115,648
      - 104
-     - +34
+     - +43
+     - ``make synth-reduced``
    * - ``bd_bank``
-     - 42,908
-     - 8,444
-     - 114,295
+     - 45,088
+     - 8,580
      - 40
-     - +6
+     - +14
+     - ``make synth-unit UNIT=bd_bank``
    * - ``bd_tracker``
-     - 268,797
-     - 17,739
-     - 36,396
+     - 268,206
+     - 20,512
      - 8
-     - -282
+     - +41
+     - ``make synth-unit UNIT=bd_tracker``
+   * - ``bd_rac``
+     - 93,676
+     - 13,575
+     - 9
+     - +12
+     - ``make synth-unit UNIT=bd_rac``
+   * - ``bd_fwd``
+     - 44,288
+     - 6,208
+     - 12
+     - +3
+     - ``make synth-unit UNIT=bd_fwd``
    * - ``bd_wbb``
-     - 19,474
-     - 3,518
-     - 7,211
+     - 20,886
+     - 3,510
      - 3
-     - +6
-   * - ``bd_fab_in``
-     - 10,335
-     - 907
-     - 1,360
+     - +10
+     - ``make synth-unit UNIT=bd_wbb``
+   * - ``bd_core_ingress``
+     - 101,705
+     - 25,156
      - 0
-     - +32
+     - +13
+     - ``make synth-unit UNIT=bd_core_ingress``
+   * - ``bd_core_egress``
+     - 106,334
+     - 19,748
+     - 0
+     - +16
+     - ``make synth-unit UNIT=bd_core_egress``
+   * - ``bd_fab_in``
+     - 9,947
+     - 907
+     - 0
+     - +92
+     - ``make synth-unit UNIT=bd_fab_in``
+   * - ``bd_fab_out``
+     - 13,823
+     - 1,921
+     - 0
+     - +30
+     - ``make synth-unit UNIT=bd_fab_out``
+   * - ``bd_regs``
+     - 5,596
+     - 1,149
+     - 0
+     - +0
+     - ``make synth-unit UNIT=bd_regs``
+   * - ``bd_reset_ctl``
+     - 915
+     - 79
+     - 0
+     - +860
+     - ``make synth-unit UNIT=bd_reset_ctl``
 
 .. list-table:: Macros of the full build
    :header-rows: 1
@@ -194,95 +323,63 @@ class ends near zero slack.
      - 3
      - write-back buffer
 
-The reduced build keeps every unit and changes only the arrays, so it is
-nearly as large in cells. Both builds are far past 40,000 cells, so layout
-runs unit by unit.
-
-Worst paths of the full build
------------------------------
-
-Slack is the estimate of the layout. Depth counts the cells between the
-launching register or port and the end.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Start
-     - End
-     - Slack (ps)
-     - Depth
-   * - ``u_tracker.g_entry[14].u_entry.q[51]``
-     - ``g_bank[1].u_bank.p2_victim_addr_q[24]``
-     - +19
-     - 44
-   * - ``fab_rsp_in_msg[111]``
-     - ``u_fab_in.rsp_syndrome_q[2]``
-     - +85
-     - 37
-   * - ``cluster_id[2]``
-     - ``u_fab_out.u_rsp_buf.mem[0][30]``
-     - +161
-     - 12
-   * - ``rst_n``
-     - ``apb_prdata[0]``
-     - +169
-     - 10
-   * - ``rst_n``
-     - ``core_req_ready[2]``
-     - +200
-     - 7
-   * - ``u_egress.slot_state_q[58]``
-     - ``core_rsp_data[1854]``
-     - +521
-     - 14
-
-The first path runs from a tracker entry's lock fields through the P1 lookup
-(address compare of all 64 entries and the ways that locks hold), victim
-choice and the 16-way tag multiplexer into the P2 victim address. The
-reduced build has the same worst path (+34 ps, depth 38).
-
 Paths that miss 384 MHz
 -----------------------
 
-No path of either build misses the clock by the estimate. The paths below
-miss it in other runs and need an RTL change.
+No build and no unit misses 384 MHz by the estimate. Before the merge of
+the tracker, RAC and bank changes the full and reduced builds missed by
+283 ps and 243 ps, from ``rst_n`` to the RAC's entry states (depth 57 and 56), and
+the tracker alone by 267 ps, from ``lookup[0].addr`` to
+``lookup[0].trk_mergeable`` (depth 24). The current RTL clears all three.
 
-.. list-table::
+.. list-table:: Worst paths of the current RTL
    :header-rows: 1
 
-   * - Path
-     - Miss
-     - Change in the RTL
-   * - ``lookup[1].addr[7]`` to ``lookup[1].trk_mergeable`` of
-       ``bd_tracker`` synthesized alone, with 781 ps at both ports
-     - 282 ps, depth 33
-     - Compute ``trk_remote`` and ``trk_mergeable`` for each entry in
-       parallel with the address compare and pick them with the one-hot
-       first match, instead of encoding the owner's index and reading
-       ``entries[owner]`` through a 64-way multiplexer.
-   * - ``g_bank[0].u_bank.p2_pass_q[561]`` to ``g_bank[2].u_bank.p1_dir_q``,
-       timed under ideal clocks before buffering
-     - 1,032 ps, depth 35
-     - Bank 0's P1 hold (the set compare against P2) opens its P0, whose
-       reservation request passes the egress arbiter, which serves
-       lower-numbered writers first in the same cycle, to the grant of bank 2
-       and its P0 issue. Grant reservations a cycle after the request, or give
-       each bank reservation credits of its own, so that no bank's P0 waits on
-       another bank's pipeline.
+   * - Build or unit
+     - Start
+     - End
+     - Slack (ps)
+     - Depth
+   * - full
+     - ``g_bank[0].u_bank.u_front.pipe.p2_pass[546]``
+     - ``u_fab_out.req_msg_q[11]``
+     - +55
+     - 58
+   * - full
+     - ``u_tracker.g_release[1].u_release.b_victim_q``
+     - ``u_tracker.g_release[1].u_release.b_addr_q[39]``
+     - +61
+     - 56
+   * - full
+     - ``rst_n``
+     - ``g_bank[3].u_bank.u_front.p1_tags_ram_q``
+     - +67
+     - 31
+   * - reduced
+     - ``rst_n``
+     - ``u_tracker.g_entry[37].u_entry.q[35]``
+     - +43
+     - 43
+   * - ``bd_tracker``
+     - ``lookup[0].addr[26]``
+     - ``lookup[0].trk_owner[0]``
+     - +41
+     - 17
 
-The last path meets by the estimate only once its nets of 46 and 109 loads
-are buffered, so it is the first to watch in a layout of the whole top.
-
-In the whole top the tracker lookup runs from a bank's P1 register to its P2
-register with the whole cycle, and meets. Alone, the tracker has only the
-40% of the cycle that the port budgets leave, which is also its budget in a
-layout unit by unit.
+The first path of the full build runs from a bank's P2 pass to a check bit
+of the fabric out's REQ message register, through the header CRC. Depth
+counts the cells between the launching register or port and the end. The tracker alone has only the 40% of the cycle that the port
+budgets leave for its lock lookup, which is also its budget in a layout
+unit by unit.
 
 Layout results
 --------------
 
-Layout was run on units of the full build by ``make pnr-UNIT``. Figures are
-for the routed design with extracted parasitics.
+Each unit was laid out by ``make pnr-UNIT`` from its own synthesis, with two
+or three threads (``PNR_THREADS``). Figures are for the routed design with
+extracted parasitics, and cells leave out fillers, taps and decaps. The last
+column names the commit that the layout was made at. The RTL is the same at
+every one of these commits, that of the merge of ``main`` at ``33033dd``.
 
 .. list-table::
    :header-rows: 1
@@ -294,90 +391,263 @@ for the routed design with extracted parasitics.
      - Hold BC (ps)
      - Unrouted nets
      - DRC
-   * - ``bd_wbb``
-     - +107.9
-     - +34.8
-     - +538.9
-     - +9.8
-     - 0
-     - 0
+     - Cells
+     - Commit
    * - ``bd_bank``
-     - +55.4
-     - +36.8
-     - +415.0
-     - -22.8
+     - -
+     - -
+     - -
+     - -
+     - -
+     - 692
+     - -
+     - 915d9a1, does not route
+   * - ``bd_tracker``
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - not run
+   * - ``bd_rac``
+     - +39.8
+     - +42.2
+     - +540.1
+     - +17.6
      - 0
      - 0
+     - 115,286
+     - ac405e5
+   * - ``bd_fwd``
+     - +179.3
+     - +6.9
+     - +618.0
+     - +3.4
+     - 0
+     - 0
+     - 77,534
+     - 4114abd
+   * - ``bd_wbb``
+     - +235.7
+     - +17.0
+     - +654.3
+     - +7.5
+     - 0
+     - 0
+     - 29,952
+     - ac405e5
+   * - ``bd_core_ingress``
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - not run
+   * - ``bd_core_egress``
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - not run
+   * - ``bd_fab_in``
+     - +643.6
+     - +31.6
+     - +941.9
+     - +9.7
+     - 0
+     - 0
+     - 12,318
+     - 7a4d13e
+   * - ``bd_fab_out``
+     - +551.7
+     - +41.4
+     - +832.1
+     - +17.6
+     - 0
+     - 0
+     - 17,951
+     - 915d9a1
+   * - ``bd_regs``
+     - +354.7
+     - +39.7
+     - +760.4
+     - +18.6
+     - 0
+     - 0
+     - 6,749
+     - ac405e5
+   * - ``bd_reset_ctl``
+     - +946.9
+     - +24.4
+     - +995.3
+     - +12.4
+     - 0
+     - 0
+     - 1,093
+     - ac405e5
 
-``bd_wbb`` has 38,781 standard cells (16,061 of them buffers for repair),
-three macros and a core of 18,262 um2. Layout took under four minutes on
-four threads.
+``bd_bank`` fails sign-off on the router alone. Four layouts were made, two
+of them on the current RTL, and each left router DRC violations at the pin
+edges of the directory regfiles (``fakeregfile_128x64``), on M4. The macro
+placer packs these eight regfiles close together, some with their pin edges
+facing each other or the wires from the bank's pins, whatever the halo.
 
-``bd_bank`` has 93,899 standard cells (32,756 of them buffers, 22,695 for
-hold), 40 macros and a core of 432,738 um2. Layout took about seven minutes
-on four threads. It routes clean and meets setup at both corners, but fails
-sign-off on hold at BC by 22.8 ps (total -87.8 ps). Every register and
-macro input meets hold at BC (worst +15.4 ps), and the misses are at outputs.
-
-.. list-table:: Hold at BC of ``bd_bank``
+.. list-table:: Layouts of ``bd_bank``
    :header-rows: 1
 
-   * - Output
-     - Required (ps)
-     - Arrival (ps)
-     - Slack (ps)
-   * - ``evt.evt[133]``
-     - 535.3
-     - 512.5
-     - -22.8
-   * - ``evt.evt[92]``
-     - 535.3
-     - 513.7
-     - -21.6
-   * - ``rsp.wr_line[349]``
-     - 535.3
-     - 520.7
-     - -14.6
-   * - ``evt.evt[43]``
-     - 535.3
-     - 523.5
-     - -11.8
-   * - ``evt.evt[30]``
-     - 535.3
-     - 527.7
-     - -7.6
+   * - RTL
+     - Halo at the pin edges
+     - Fence
+     - Router DRC violations
+   * - before the merge
+     - 10 um
+     - 30 um
+     - 1,693 (placement density 0.6), 1,701 (0.35)
+   * - before the merge
+     - 20 um
+     - 30 um
+     - 323
+   * - current
+     - 30 um
+     - 30 um
+     - 1,529
+   * - current
+     - 30 um
+     - 60 um
+     - 692
 
-The required time is the latency that the port clock ``clk_ports`` takes
-from the clock tree. The layout tool gives a virtual clock one latency for
-all corners, that of the slow tree, and warns that ports then read worse
-than they are. Against the faster tree at BC, a register that drives an
-output with little logic after it misses hold. A second run with a hold
-margin of 40 ps (``HOLD_SLACK_MARGIN``) did not clear them and moved the
-worst to ``fwd_data.data[116]`` at -25.7 ps, so the margin was not kept. The miss is one of the port clock, not of the RTL, and the fix
-belongs with the hook that aligns ``clk_ports`` (a latency per corner). A
-delay cell on each of these outputs would also close it.
-
-Earlier runs of ``bd_bank`` did not route. With halos of 2 um, at core
-utilizations of 40% and 25%, the router left 869 and 429 DRC violations,
-and with the pins spread and halos of 6 um that the macro placer narrowed,
-1,385 and then 524. Every run placed them on M4 at the pin edges of the
-directory regfiles (``fakeregfile_128x64``), where these faced another
-macro across 2 to 17 um. The settings of the table above keep 20 um or more
-in front of every pin edge.
+Before detailed routing the last layout meets setup with +56.1 ps and hold
+with +21.0 ps over both corners (global routes, ``5_1_grt.log``). It took
+930 hold buffers after the clock tree, where the layouts in one mode took
+13,415. With a timing mode for each corner, the hold miss at BC of the
+earlier layout (-22.8 ps on five outputs) is gone from every unit that
+routes. Placing the directory regfiles by hand (``MACRO_PLACEMENT_TCL``) in
+a row with every pin edge facing open rows is the next step.
 
 Equivalence
 -----------
 
-The synthesized and the routed netlists of ``bd_wbb`` were proved equal to
-its RTL, with the macros compared at their pins and the x of the RAM
-wrapper's read past its single row (``bd_ram_sp``, ``row_rdata``) taken as
-free. Each proof took under a minute. No other unit has been checked.
+Each check compares a unit's netlist with the RTL of the same unit, with
+the macros compared at their pins. Registers are not paired one to one, and
+the RTL may start in whatever state matches the netlist, so the check says
+nothing about the values after reset (the gate-level runs below do). A
+check passes only with the verdict EQUIVALENT and exit 0, and a netlist
+with one AND gate changed to an OR gate was found not equivalent.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Synthesized (``make equiv``)
+     - Routed (``make equiv-routed``)
+   * - ``bd_bank``
+     - equal
+     - not run
+   * - ``bd_tracker``
+     - no verdict
+     - not run
+   * - ``bd_rac``
+     - equal
+     - equal
+   * - ``bd_fwd``
+     - equal
+     - no verdict
+   * - ``bd_wbb``
+     - equal
+     - equal
+   * - ``bd_core_ingress``
+     - no verdict
+     - not run
+   * - ``bd_core_egress``
+     - no verdict
+     - not run
+   * - ``bd_fab_in``
+     - equal
+     - equal
+   * - ``bd_fab_out``
+     - equal
+     - equal
+   * - ``bd_regs``
+     - equal
+     - equal
+   * - ``bd_reset_ctl``
+     - equal
+     - equal
+
+No port or point is left out of any check. Where the RTL has an x, the
+netlist may hold any value there (``golden_x: dont_care``). The x points
+below are the only ones, with the units that have them.
+
+.. list-table:: Points where the RTL gives x
+   :header-rows: 1
+
+   * - Point
+     - Units
+     - Reason
+   * - the default of a case whose arms cover every value of its selector
+     - ``bd_rac``, ``bd_fwd``, ``bd_core_ingress``, ``bd_core_egress``, ``bd_fab_in``, ``bd_fab_out``, ``bd_reset_ctl``
+     - no input reaches it
+   * - a bit picked from a vector by an index that cannot pass its end,
+       which the reference writes as a shift that gives x past the end
+       (``rsp_full`` by core number in the bank)
+     - ``bd_bank``, ``bd_tracker``, ``bd_core_ingress``
+     - the index never reaches the x
+
+Gate-level simulation
+---------------------
+
+The netlist of ``make synth-full`` runs in the simulator with the PDK's
+RVT cell models (specify paths and timing checks off) and the behavioural
+macro models of ``dv/models``. Every register and memory starts unknown.
+The top-level test uses the testbench of the RTL tests without the
+checkers that bind into the RTL's modules.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Check
+     - Result
+   * - ``make gate-test`` (``wb_l1_victim``, seed 1)
+     - four rounds in which other cores' load misses fill a set until the
+       L2 evicts a line that a core's stores left dirty, and the line leaves
+       as a PutM to its home; checked by the testbench's models and the
+       reference model
+     - passed in 4,967 cycles, as on the RTL
+   * - ``make gate-reset``, ``power``
+     - ``por_n``, ``rst_n`` and ``apb_rst_n`` asserted for 8 cycles; every
+       valid and ready output, ``irq``, ``apb_pready`` and ``apb_pslverr``
+       known from the last cycle of reset through 1,200 cycles after it
+     - passed
+   * - ``make gate-reset``, ``cache``
+     - ``rst_n`` alone; every valid and ready output of the core and fabric
+       ports known
+     - passed
+   * - ``make gate-reset``, ``apb``
+     - ``apb_rst_n`` alone; ``irq``, ``apb_pready`` and ``apb_pslverr`` known
+     - passed
+
+The neighbours are idle in the reset runs: no request is offered, and every
+port that receives is ready. After ``rst_n`` alone ``irq`` stays unknown,
+because the error log that drives it is reset only by ``apb_rst_n``. The
+reset run watches only the outputs of the reset that it asserts, and with
+``irq`` watched after ``rst_n`` alone it fails, as it should.
 
 Not run
 -------
 
-Layout of the whole top, of the reduced build and of the units other than
-``bd_wbb`` and ``bd_bank`` (``bd_core_egress`` and ``bd_rac`` among them)
-was not run. The routed netlist of ``bd_bank`` was not checked for
-equivalence, because the unit does not yet pass sign-off. Hold is not timed
-in synthesis.
+Neither whole build has been laid out: at 855,581 and 808,798 cells each is
+far past the size the flow takes whole. ``bd_core_egress``,
+``bd_core_ingress`` and ``bd_tracker`` were not laid out on the current RTL
+within the time given, so they have no routed netlist to check. The routed
+netlist of ``bd_bank`` is not checked, because the unit does not route. The
+check of the synthesized ``bd_tracker`` gave no answer in 46 minutes on one
+thread before the merge, nor in 15 minutes on the current RTL, and was
+stopped. Hold is not timed in synthesis.

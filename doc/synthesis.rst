@@ -138,13 +138,13 @@ each check bit as the CRC of the all-zero message XORed with the parity of
 the message under a constant mask. The masks are in
 ``rtl/bd_crc_table.svh``, written by ``rtl/gen_crc_table.py`` from the
 header and line widths. The table must be written again whenever
-``fab_hdr_t`` changes width; the test ``crc`` then fails until it is.
+``fab_hdr_t`` changes width, and the test ``crc`` fails until it is.
 
 Layout settings
 ---------------
 
 Layout reads the same constraints. ``syn/pnr/config.mk`` sets the corners
-``WC BC``, the macros' LEF and Liberty files (``ADDITIONAL_LEFS``,
+WC and BC (``PNR_CORNERS``), the macros' LEF and Liberty files (``ADDITIONAL_LEFS``,
 ``ADDITIONAL_LIBS``), a macro halo of 2 um, a core utilization of 40% and a
 placement density of 0.6. A unit that needs settings of its own has them in
 ``syn/pnr/UNIT.mk``, which ``config.mk`` reads ahead of its defaults.
@@ -163,8 +163,9 @@ has there, and the flow's hold repair stopped at its budget of 20% of the
 cells with outputs short of hold at BC (``bd_bank`` by 22.8 ps, ``bd_wbb``
 by 36.1 ps, and 30,622 hold buffers in ``bd_core_ingress``, whose tree
 latencies differ by 230 ps). ``bd_wbb`` took 13,291 hold buffers in one mode
-and 5,508 in two, although its RTL also changed between the two runs. The flow's metrics report power
-without naming a mode, so they are skipped (``SKIP_REPORT_METRICS``).
+and 5,508 in two, although its RTL also changed between the two runs. The
+flow's metrics report power without naming a mode, so they are skipped
+(``SKIP_REPORT_METRICS``).
 
 ``syn/pnr/hold.tcl`` runs after the clock tree. It propagates the tree in
 every mode, since the flow does so in the first alone, and repairs hold

@@ -550,24 +550,24 @@ with one AND gate changed to an OR gate was found not equivalent.
      - Routed (``make equiv-routed``)
    * - ``bd_bank``
      - equal
-     - not run
+     - not run, the unit does not route
    * - ``bd_tracker``
-     - no verdict
+     - no answer, stopped
      - not run
    * - ``bd_rac``
      - equal
      - equal
    * - ``bd_fwd``
      - equal
-     - no verdict
+     - equal
    * - ``bd_wbb``
      - equal
      - equal
    * - ``bd_core_ingress``
-     - no verdict
+     - equal
      - not run
    * - ``bd_core_egress``
-     - no verdict
+     - equal
      - not run
    * - ``bd_fab_in``
      - equal

@@ -34,10 +34,10 @@ Targets and tests
        is met before detailed routing. Placing the directory regfiles by
        hand is the next step. The hold miss at BC of the earlier layout is
        cured by a timing mode for each corner.
-   * - ``bd_core_egress``, ``bd_core_ingress`` and ``bd_tracker`` are not laid
-       out on the current RTL.
+   * - ``bd_core_ingress`` and ``bd_tracker`` are not laid out on the
+       current RTL.
      - Their RTL changed with the merge of ``main`` at ``33033dd``, and the
-       time left after the other units did not cover layouts of 100,000 to
+       time left after the other units did not cover layouts of 100,000 and
        270,000 cells. A layout of ``bd_core_ingress`` on the earlier RTL, in
        one timing mode for both corners, was stopped after its clock tree
        took 30,622 hold buffers.

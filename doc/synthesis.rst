@@ -449,14 +449,14 @@ every one of these commits, that of the merge of ``main`` at ``33033dd``.
      - -
      - not run
    * - ``bd_core_egress``
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - not run
+     - +653.1
+     - +32.1
+     - +859.9
+     - +12.9
+     - 0
+     - 0
+     - 130,323
+     - 95cdde5
    * - ``bd_fab_in``
      - +643.6
      - +31.6
@@ -568,7 +568,7 @@ with one AND gate changed to an OR gate was found not equivalent.
      - not run
    * - ``bd_core_egress``
      - equal
-     - not run
+     - equal
    * - ``bd_fab_in``
      - equal
      - equal
@@ -645,10 +645,10 @@ Not run
 -------
 
 Neither whole build has been laid out: at 855,581 and 808,798 cells each is
-far past the size the flow takes whole. ``bd_core_egress``,
-``bd_core_ingress`` and ``bd_tracker`` were not laid out on the current RTL
-within the time given, so they have no routed netlist to check. The routed
-netlist of ``bd_bank`` is not checked, because the unit does not route. The
-check of the synthesized ``bd_tracker`` gave no answer in 46 minutes on one
-thread before the merge, nor in 15 minutes on the current RTL, and was
-stopped. Hold is not timed in synthesis.
+far past the size the flow takes whole. ``bd_core_ingress`` and
+``bd_tracker`` were not laid out on the current RTL within the time given,
+so they have no routed netlist to check. The routed netlist of ``bd_bank``
+is not checked, because the unit does not route. The check of the
+synthesized ``bd_tracker`` gave no answer in 46 minutes on one thread before
+the merge, nor in 15 minutes on the current RTL, and was stopped. Hold is
+not timed in synthesis.

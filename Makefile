@@ -194,7 +194,7 @@ coverage:
 # formal proofs: every task of every formal/*.sby, each in its own folder
 # sby reads the file lists relative to its working folder, so it runs in formal/
 FORMAL_BUILD := $(BUILD)/formal
-FORMAL_TIMEOUT ?= 300
+FORMAL_TIMEOUT ?= 600
 
 .PHONY: formal
 

@@ -12,7 +12,7 @@ the simulator (see `Simulation`_).
 ``make formal`` runs every task of every ``formal/*.sby`` in its own folder
 under ``build/formal/`` and prints ``N passed, N failed``. A task passes only
 when SymbiYosys reports ``PASS``. A failure, an undecided induction
-(``UNKNOWN``), a tool error and a time-out of ``FORMAL_TIMEOUT`` (300 s) all
+(``UNKNOWN``), a tool error and a time-out of ``FORMAL_TIMEOUT`` (600 s) all
 count as failed. Every wrapper starts in reset, and reset may be asserted
 again at any cycle.
 

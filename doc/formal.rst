@@ -236,9 +236,11 @@ after reset.
 snoop leaves only for a core that has one to send, a response counts only
 for a core whose snoop has left and that has not answered, the completion
 pass is picked only with the vector empty, a request arrives only at an
-idle entry, and ``EVT_FILL_DONE`` comes only to a missing entry whose victim
-is out. The ``bd_trk_srsp`` proof shows the second contract, and the
-tracker checker the others in simulation.
+idle entry, ``EVT_FILL_DONE`` comes only to a missing entry whose victim
+is out, and a GrantAck reaches a missing or merged entry only once its victim
+is out and the victim lock handed on (the RAC serves the line only then). The
+``bd_trk_srsp`` proof shows the second contract, and the tracker checker the
+others in simulation.
 
 ``bd_core_srsp`` is proved with free port traffic, ready inputs and events.
 The write-back arbiter takes only an offered write-back and the error log

@@ -33,11 +33,12 @@ Targets and tests
        is met before detailed routing. Placing the directory regfiles by
        hand is the next step. The hold miss at BC of the earlier layout is
        cured by a timing mode for each corner.
-   * - ``bd_core_ingress``, ``bd_core_egress`` and ``bd_tracker`` are not
-       laid out on the current RTL.
-     - Their RTL changed after the layouts of ``doc/synthesis.rst`` were made
-       (the egress and the tracker with the GrantAck taken before the fill),
-       and the time left did not cover layouts of 100,000 to 290,000 cells. A layout of ``bd_core_ingress`` on the earlier RTL, in
+   * - ``bd_core_ingress`` and ``bd_tracker`` are not laid out on the
+       current RTL (``make pnr``).
+     - The tracker changed with the GrantAck taken before the fill, and the
+       time left did not cover a layout of 290,000 cells. A layout of
+       ``bd_core_ingress`` on an earlier RTL, in one timing mode for both
+       corners, was stopped after its clock tree took 30,622 hold buffers. A layout of ``bd_core_ingress`` on the earlier RTL, in
        one timing mode for both corners, was stopped after its clock tree
        took 30,622 hold buffers.
    * - Neither whole build is laid out.
@@ -61,8 +62,9 @@ Design weaknesses
        forever.
      - The RAC has no answer timeout. The specified fabric delivers every
        message, and the testbench's faults are copies added to the traffic.
-   * - The tracker synthesized alone takes 289,709 cells and meets 384 MHz
-       by 28 ps (``make synth-unit UNIT=bd_tracker``).
+   * - The tracker synthesized alone takes 289,559 cells and meets 384 MHz
+       by 25 ps (``make synth-unit UNIT=bd_tracker``), which is large for
+       one layout and has not been laid out.
      - The release records add a compare of every entry's record line to each
        of the four lookups and four release engines (about 41,000 cells).
        Taking a GrantAck before the fill, with each record comparing its
@@ -90,6 +92,11 @@ Verification gaps
        Verilator.
      - Coverage therefore builds it once and runs every test from the same
        binary.
+   * - The unit testbenches of the tracker, the core and fabric ports, the
+       RAM wrappers, the reference model and the common proofs keep their
+       own fail and report code.
+     - They stop at the first failure or count errors through ports, so they
+       were not moved onto ``bd_unit_pkg``.
    * - The home's replay rule (rule 8 of ``interface.rst``) leaves copies
        sent before a ClusterReset to the epoch check.
      - The epoch is two bits, so four cache resets within the 1,024-cycle

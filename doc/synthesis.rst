@@ -221,10 +221,10 @@ from ``make synth-unit UNIT=...`` for the units.
      - Slack (ps)
      - Target
    * - full, 1 MiB
-     - 855,581
-     - 126,771
+     - 878,453
+     - 125,420
      - 192
-     - +55
+     - +19
      - ``make synth-full``
    * - reduced, 256 KiB
      - 808,798
@@ -233,16 +233,16 @@ from ``make synth-unit UNIT=...`` for the units.
      - +43
      - ``make synth-reduced``
    * - ``bd_bank``
-     - 45,088
-     - 8,580
+     - 44,683
+     - 8,091
      - 40
-     - +14
+     - +1
      - ``make synth-unit UNIT=bd_bank``
    * - ``bd_tracker``
-     - 268,206
-     - 20,512
+     - 289,559
+     - 20,960
      - 8
-     - +41
+     - +25
      - ``make synth-unit UNIT=bd_tracker``
    * - ``bd_rac``
      - 93,676
@@ -269,10 +269,10 @@ from ``make synth-unit UNIT=...`` for the units.
      - +13
      - ``make synth-unit UNIT=bd_core_ingress``
    * - ``bd_core_egress``
-     - 106,334
+     - 106,947
      - 19,748
      - 0
-     - +16
+     - +13
      - ``make synth-unit UNIT=bd_core_egress``
    * - ``bd_fab_in``
      - 9,947
@@ -449,14 +449,14 @@ every one of these commits, that of the merge of ``main`` at ``33033dd``.
      - -
      - not run
    * - ``bd_core_egress``
-     - +653.1
-     - +32.1
-     - +859.9
-     - +12.9
+     - +669.1
+     - +24.5
+     - +853.5
+     - +9.2
      - 0
      - 0
-     - 130,323
-     - 95cdde5
+     - 130,406
+     - 0f47e2a
    * - ``bd_fab_in``
      - +643.6
      - +31.6

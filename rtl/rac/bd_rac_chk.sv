@@ -79,10 +79,15 @@ module bd_rac_chk
   ));
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_fill
+    // one bank's pass as a plain vector, because $stable of an element of an unpacked
+    // array does not build under the coverage simulator
+    pass_t bank_pass;
+    assign bank_pass = fill_pass[b];
+
     a_fill_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
       fill_valid[b] && !fill_ready[b] |=> fill_valid[b] && $stable(
-        fill_pass[b]
+        bank_pass
     ));
 
     a_fill_bank :

@@ -33,12 +33,20 @@ Targets and tests
        is met before detailed routing. Placing the directory regfiles by
        hand is the next step. The hold miss at BC of the earlier layout is
        cured by a timing mode for each corner.
-   * - ``bd_core_ingress`` and ``bd_tracker`` are not laid out on the
-       current RTL (``make pnr``).
-     - The tracker changed with the GrantAck taken before the fill, and the
-       time left did not cover a layout of 290,000 cells. A layout of
-       ``bd_core_ingress`` on an earlier RTL, in one timing mode for both
-       corners, was stopped after its clock tree took 30,622 hold buffers. A layout of ``bd_core_ingress`` on the earlier RTL, in
+   * - ``bd_tracker`` is not laid out on the current RTL (``make pnr``).
+     - It changed with the GrantAck taken before the fill, and the time left
+       did not cover a layout of 290,000 cells.
+   * - ``bd_core_ingress`` fails sign-off (``make pnr-bd_core_ingress``).
+     - One layout on the current RTL routes with no DRC violation but misses
+       setup at WC by 651.8 ps and hold by 2.7 ps at WC and 4.0 ps at BC.
+       Its synthesis meets by 13 ps, so the layout loses the margin, and the
+       paths have not been analysed.
+   * - The reduced build misses 384 MHz by 44 ps (``make synth-reduced``).
+     - The path runs from ``rst_n`` to ``core_rsp_valid`` (depth 23), through
+       the RAC's write of a data line whose first beat goes to the port in
+       the same cycle. A port-to-port path has only the 1,042 ps that the
+       port budgets leave. The full build meets by 19 ps. Registering the
+       bypass decision, or the rst_n gating, is the RTL fix. A layout of ``bd_core_ingress`` on the earlier RTL, in
        one timing mode for both corners, was stopped after its clock tree
        took 30,622 hold buffers.
    * - Neither whole build is laid out.

@@ -227,10 +227,10 @@ from ``make synth-unit UNIT=...`` for the units.
      - +19
      - ``make synth-full``
    * - reduced, 256 KiB
-     - 808,798
-     - 115,648
+     - 827,043
+     - 114,158
      - 104
-     - +43
+     - -44
      - ``make synth-reduced``
    * - ``bd_bank``
      - 44,683
@@ -327,7 +327,11 @@ from ``make synth-unit UNIT=...`` for the units.
 Paths that miss 384 MHz
 -----------------------
 
-No build and no unit misses 384 MHz by the estimate. Before the merge of
+The reduced build misses 384 MHz by 44 ps, from ``rst_n`` to
+``core_rsp_valid`` (depth 23), since the first beat of a RAC line goes to
+the core port in the cycle the RAC writes it. That path runs from an input
+port to an output port and so has only the 1,042 ps that the two port
+budgets leave. The full build and every unit meet. Before the merge of
 the tracker, RAC and bank changes the full and reduced builds missed by
 283 ps and 243 ps, from ``rst_n`` to the RAC's entry states (depth 57 and 56), and
 the tracker alone by 267 ps, from ``lookup[0].addr`` to
@@ -440,14 +444,14 @@ every one of these commits, that of the merge of ``main`` at ``33033dd``.
      - 29,952
      - ac405e5
    * - ``bd_core_ingress``
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - not run
+     - -651.8
+     - -2.7
+     - +75.3
+     - -4.0
+     - 0
+     - 0
+     - 147,867
+     - 0f47e2a, fails
    * - ``bd_core_egress``
      - +669.1
      - +24.5
@@ -645,9 +649,11 @@ Not run
 -------
 
 Neither whole build has been laid out: at 855,581 and 808,798 cells each is
-far past the size the flow takes whole. ``bd_core_ingress`` and
-``bd_tracker`` were not laid out on the current RTL within the time given,
-so they have no routed netlist to check. The routed netlist of ``bd_bank``
+far past the size the flow takes whole. ``bd_tracker`` was not laid out on
+the current RTL within the time given, so it has no routed netlist to check.
+``bd_core_ingress`` was laid out once on the current RTL and fails setup at
+WC by 651.8 ps and hold by 2.7 ps at WC and 4.0 ps at BC, so its routed
+netlist is not checked either. The routed netlist of ``bd_bank``
 is not checked, because the unit does not route. The check of the
 synthesized ``bd_tracker`` gave no answer in 46 minutes on one thread before
 the merge, nor in 15 minutes on the current RTL, and was stopped. Hold is

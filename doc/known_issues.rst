@@ -124,18 +124,13 @@ Verification gaps
      - The real bank keeps a record's way out of victim choice
        (``trk_locked_ways``). The tracker checker therefore counts a hold
        only until the GrantAck.
-   * - No passing test keeps all 64 trackers and RAC entries busy, or backs
-       off at the 256-cycle cap at the top level (``make coverage``).
-     - Only ``top_remote_bw``, marked ``known``, keeps 64 misses in flight.
-       The top-level tests escalate before the cap, and only the ``rac``
-       unit test reaches it.
-   * - No test resets the registers after a cache reset
-       (``make coverage``).
-     - The epoch is still 0 at every register reset of ``top_review_e`` and
-       ``top_reset_apb``, so a register reset that cleared the epoch would
-       not be seen.
-   * - Some cases are reached only by random tests or by synthetic reports
-       (``make coverage``).
-     - ``top_victim_upg`` never has an upgrade open when its line is chosen
-       as a victim. No top-level test sends a forward while the snoops of an
-       eviction are open, or logs a format or core error.
+   * - Three cover points are not reached, and one only on one random
+       stream (``doc/coverage.rst``).
+     - No test has a register reset during a tracker snoop, a forward
+       between a fill's Data and its Unblock, or a power-on reset while a
+       write-back waits for its WbAck. ``c_power_reset_snoop`` is reached
+       only by seed 2 of ``top_reset_power``.
+   * - ``make coverage`` was not run on the final RTL.
+     - Its line and branch figures in ``doc/coverage.rst`` are from the run
+       before the last changes of the remote path, and the cover point count
+       is from ``make test``.

@@ -1,5 +1,9 @@
 #include <stdint.h>
 
+#ifdef __cplusplus
+extern "C" {
+#endif
+
 /* bit i of the vector is word i / 32, bit i % 32, as for a packed bit argument */
 uint32_t ref_crc32(const uint32_t *message, int count) {
   uint32_t crc = 0xFFFFFFFFu;
@@ -11,3 +15,7 @@ uint32_t ref_crc32(const uint32_t *message, int count) {
   }
   return crc;
 }
+
+#ifdef __cplusplus
+}
+#endif

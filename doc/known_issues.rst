@@ -50,7 +50,7 @@ Targets and tests
        one timing mode for both corners, was stopped after its clock tree
        took 30,622 hold buffers.
    * - Neither whole build is laid out.
-     - At 855,581 and 808,798 cells each is far past the size the flow
+     - At 878,453 and 827,043 cells each is far past the size the flow
        takes whole, so layout runs unit by unit.
    * - Equivalence of ``bd_tracker`` is not proved (``make equiv``).
      - The check of its 268,206 cells gave no answer in 46 minutes on one

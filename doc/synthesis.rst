@@ -346,33 +346,34 @@ the tracker alone by 267 ps, from ``lookup[0].addr`` to
      - Slack (ps)
      - Depth
    * - full
-     - ``g_bank[0].u_bank.u_front.pipe.p2_pass[546]``
-     - ``u_fab_out.req_msg_q[11]``
-     - +55
-     - 58
-   * - full
-     - ``u_tracker.g_release[1].u_release.b_victim_q``
-     - ``u_tracker.g_release[1].u_release.b_addr_q[39]``
-     - +61
-     - 56
+     - ``rst_n``
+     - ``core_rsp_valid[1]``
+     - +19
+     - 25
    * - full
      - ``rst_n``
-     - ``g_bank[3].u_bank.u_front.p1_tags_ram_q``
-     - +67
-     - 31
+     - ``g_bank[3].u_bank.u_front.p1_dir_ram_q``
+     - +42
+     - 33
+   * - full
+     - ``u_tracker.g_entry[4].u_entry.q[163]``
+     - ``g_bank[1].u_bank.u_front.pipe.p2_victim_addr[20]``
+     - +51
+     - 46
    * - reduced
      - ``rst_n``
-     - ``u_tracker.g_entry[37].u_entry.q[35]``
-     - +43
-     - 43
+     - ``core_rsp_valid[0]``
+     - -44
+     - 23
    * - ``bd_tracker``
-     - ``lookup[0].addr[26]``
-     - ``lookup[0].trk_owner[0]``
-     - +41
-     - 17
+     - ``lookup[1].addr[30]``
+     - ``lookup[1].trk_owner[0]``
+     - +25
+     - 15
 
-The first path of the full build runs from a bank's P2 pass to a check bit
-of the fabric out's REQ message register, through the header CRC. Depth
+The first path of each build runs from the reset input through the RAC's
+write of a data line to the core port, because that line's first beat goes
+out in the cycle it is written. Depth
 counts the cells between the launching register or port and the end. The tracker alone has only the 40% of the cycle that the port
 budgets leave for its lock lookup, which is also its budget in a layout
 unit by unit.
@@ -648,7 +649,7 @@ reset run watches only the outputs of the reset that it asserts, and with
 Not run
 -------
 
-Neither whole build has been laid out: at 855,581 and 808,798 cells each is
+Neither whole build has been laid out: at 878,453 and 827,043 cells each is
 far past the size the flow takes whole. ``bd_tracker`` was not laid out on
 the current RTL within the time given, so it has no routed netlist to check.
 ``bd_core_ingress`` was laid out once on the current RTL and fails setup at

@@ -585,7 +585,10 @@ Points not hit
 A point that no test reaches yet is listed here with the reason, and
 ``make coverage`` then accepts it. Each is a gap of the test plan, listed in
 ``known_issues.rst`` as well. The list was made from the cover points that
-the tests of ``make test`` reached in the simulator.
+the tests of ``make test`` reached in the simulator. It also holds the points
+that only tests which have not yet run in a coverage build reach, because
+``make coverage`` was not run on the final RTL. A listed point that the
+coverage build reaches is reported as a note.
 
 .. list-table::
    :header-rows: 1
@@ -606,6 +609,22 @@ the tests of ``make test`` reached in the simulator.
    * - ``c_power_reset_snoop``
      - Reached only by seed 2 of ``top_reset_power``, whose random stream
        the coverage build need not draw.
+   * - ``c_power_reset_request``
+     - Reached in ``make test`` by ``top_reset_ports`` and
+       ``top_reset_power``, which have not yet run in a coverage build.
+   * - ``c_power_reset_home``
+     - The same as ``c_power_reset_request``.
+   * - ``c_power_reset_forward``
+     - The same as ``c_power_reset_request``.
+   * - ``c_power_reset_unblock``
+     - Reached in ``make test`` by ``top_reset_power`` only, which has not
+       yet run in a coverage build.
+   * - ``c_backoff_cap``
+     - Reached in ``make test`` by ``top_backoff_cap`` only, which has not
+       yet run in a coverage build.
+   * - ``c_apb_reset_with_epoch``
+     - Reached in ``make test`` by ``top_reset_apb_epoch`` only, which has
+       not yet run in a coverage build.
 
 Results
 -------

@@ -133,4 +133,6 @@ Verification gaps
    * - ``make coverage`` was not run on the final RTL.
      - Its line and branch figures in ``doc/coverage.rst`` are from the run
        before the last changes of the remote path, and the cover point count
-       is from ``make test``.
+       is from ``make test``. Seven points reached only by tests that have
+       not yet run in a coverage build are listed as accepted unhit there
+       until a coverage run confirms them.

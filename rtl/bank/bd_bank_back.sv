@@ -29,6 +29,7 @@ module bd_bank_back
   logic p2_act;
   bank_evt_t p2_evt;
   logic dec_evt_valid;
+  logic p2_evt_valid;
   bank_evt_t dec_evt;
   logic dec_dir_we;
   way_t dec_dir_way;
@@ -236,11 +237,13 @@ module bd_bank_back
   assign wbb.req = p2_act && dec_wbb_req;
 
   // event out, registered
+  assign p2_evt_valid = pipe.p2_valid && dec_evt_valid;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       evt.valid <= 1'b0;
     end else begin
-      evt.valid <= pipe.p2_valid && dec_evt_valid;
+      evt.valid <= p2_evt_valid;
     end
   end
 
@@ -249,7 +252,7 @@ module bd_bank_back
   end
 
   // the RAC sends a miss to the fabric from this cycle's decision
-  assign evt.p2_valid = pipe.p2_valid && dec_evt_valid;
+  assign evt.p2_valid = p2_evt_valid;
   assign evt.p2_evt   = p2_evt;
 
   always_ff @(posedge clk) begin

@@ -191,29 +191,23 @@ coverage:
 		|| status=1; \
 	exit $$status
 
-# formal proofs: every task of every formal/*.sby, each in its own folder
-# sby reads the file lists relative to its working folder, so it runs in formal/
+# formal proofs: every task of every formal/*.sby, each in its own folder,
+# FORMAL_JOBS at a time
 FORMAL_BUILD := $(BUILD)/formal
 FORMAL_TIMEOUT ?= 600
+FORMAL_JOBS ?= $(JOBS)
 
 .PHONY: formal
 
 formal:
-	@mkdir -p $(FORMAL_BUILD); passed=0; failed=0; \
+	@rm -rf $(FORMAL_BUILD) && mkdir -p $(FORMAL_BUILD); \
 	for job in formal/*.sby; do \
 		name=$$(basename $$job .sby); \
-		for task in $$(sby --dumptasks $$job); do \
-			start=$$(date +%s); \
-			(cd formal && timeout $(FORMAL_TIMEOUT) sby -f -d $(abspath $(FORMAL_BUILD))/$${name}_$$task \
-				$$name.sby $$task) > $(FORMAL_BUILD)/$${name}_$$task.log 2>&1; \
-			status=$$?; seconds=$$(( $$(date +%s) - start )); \
-			if [ $$status -eq 0 ] && grep -q 'DONE (PASS, rc=0)' $(FORMAL_BUILD)/$${name}_$$task.log; then \
-				passed=$$((passed + 1)); echo "PASS  $$name $$task $${seconds}s"; \
-			else \
-				failed=$$((failed + 1)); \
-				result=$$(grep -o 'DONE ([A-Z]*' $(FORMAL_BUILD)/$${name}_$$task.log | tail -n 1 | cut -c7-); \
-				echo "FAIL  $$name $$task $${seconds}s $${result:-exit $$status}"; \
-			fi; \
-		done; \
-	done; \
+		for task in $$(sby --dumptasks $$job) ; do echo "$$name $$task"; done; \
+	done > $(FORMAL_BUILD)/tasks.txt; \
+	test -s $(FORMAL_BUILD)/tasks.txt || { echo "no formal tasks"; exit 1; }; \
+	xargs -P $(FORMAL_JOBS) -L 1 formal/run_task.sh $(abspath $(FORMAL_BUILD)) $(FORMAL_TIMEOUT) \
+		< $(FORMAL_BUILD)/tasks.txt | tee $(FORMAL_BUILD)/results.txt; \
+	passed=$$(grep -c '^PASS ' $(FORMAL_BUILD)/results.txt); \
+	failed=$$(( $$(wc -l < $(FORMAL_BUILD)/tasks.txt) - passed )); \
 	echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ]

@@ -1,3 +1,4 @@
+dv/tests/common/bd_unit_pkg.sv
 rtl/ram/bd_ram_sp.sv
 rtl/ram/bd_ram_1r1w.sv
 rtl/ram/bd_ram_sp_chk.sv

@@ -4,9 +4,10 @@ module ram_1r1w_case #(
     parameter int OPS   = 4000
 ) (
     input  logic clk,
-    output logic done,
-    output int   errors
+    output logic done
 );
+
+  import bd_unit_pkg::*;
 
   localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam int POOL = 40;
@@ -22,6 +23,7 @@ module ram_1r1w_case #(
   logic [ADDR_W-1:0] pool[POOL];
   logic [WIDTH-1:0] expect_data;
   logic have_expect;
+  int mismatches;
   int collisions;
 
   bd_ram_1r1w #(
@@ -45,7 +47,7 @@ module ram_1r1w_case #(
 
   initial begin
     done = 1'b0;
-    errors = 0;
+    mismatches = 0;
     collisions = 0;
     ren = 1'b0;
     wen = 1'b0;
@@ -63,11 +65,11 @@ module ram_1r1w_case #(
     for (int n = 0; n < OPS; n++) begin
       @(negedge clk);
       if (have_expect && rdata !== expect_data) begin
-        errors++;
-        if (errors <= 5)
-          $display(
-              "FAIL: 1r1w %0dx%0d op %0d read %h, model %h", DEPTH, WIDTH, n, rdata, expect_data
-          );
+        mismatches++;
+        if (mismatches <= 5)
+          fail($sformatf("1r1w %0dx%0d op %0d read %h, model %h", DEPTH, WIDTH, n, rdata,
+                         expect_data));
+        else count_error();
       end
 
       wen   = ($urandom_range(2) != 0) || (n < POOL);
@@ -89,8 +91,7 @@ module ram_1r1w_case #(
     ren = 1'b0;
     wen = 1'b0;
     if (collisions == 0) begin
-      errors++;
-      $display("FAIL: 1r1w %0dx%0d saw no read of a word being written", DEPTH, WIDTH);
+      fail($sformatf("1r1w %0dx%0d saw no read of a word being written", DEPTH, WIDTH));
     end
     done = 1'b1;
   end

@@ -4,9 +4,10 @@ module ram_sp_case #(
     parameter int OPS   = 4000
 ) (
     input  logic clk,
-    output logic done,
-    output int   errors
+    output logic done
 );
+
+  import bd_unit_pkg::*;
 
   localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam int POOL = 48;
@@ -21,6 +22,7 @@ module ram_sp_case #(
   logic [ADDR_W-1:0] pool[POOL];
   logic [WIDTH-1:0] expect_data;
   logic have_expect;
+  int mismatches;
 
   bd_ram_sp #(
       .DEPTH(DEPTH),
@@ -42,7 +44,7 @@ module ram_sp_case #(
 
   initial begin
     done = 1'b0;
-    errors = 0;
+    mismatches = 0;
     en = 1'b0;
     we = 1'b0;
     addr = '0;
@@ -61,11 +63,11 @@ module ram_sp_case #(
     for (int n = 0; n < OPS; n++) begin
       @(negedge clk);
       if (have_expect && rdata !== expect_data) begin
-        errors++;
-        if (errors <= 5)
-          $display(
-              "FAIL: sp %0dx%0d op %0d read %h, model %h", DEPTH, WIDTH, n, rdata, expect_data
-          );
+        mismatches++;
+        if (mismatches <= 5)
+          fail($sformatf("sp %0dx%0d op %0d read %h, model %h", DEPTH, WIDTH, n, rdata,
+                         expect_data));
+        else count_error();
       end
 
       en = ($urandom_range(3) != 0);

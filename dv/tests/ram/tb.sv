@@ -1,13 +1,12 @@
 module tb;
+  import bd_unit_pkg::*;
 
   localparam int CASES = 11;
 
   logic clk;
   logic [CASES-1:0] done;
-  int errors[CASES];
 
-  initial clk = 1'b0;
-  always #5 clk = !clk;
+  initial run_clock(clk);
 
   // flops
   ram_sp_case #(
@@ -15,8 +14,7 @@ module tb;
       .WIDTH(32)
   ) u_sp_flops (
       .clk(clk),
-      .done(done[0]),
-      .errors(errors[0])
+      .done(done[0])
   );
 
   // two rows of 2048x39
@@ -25,8 +23,7 @@ module tb;
       .WIDTH(582)
   ) u_sp_2048x39 (
       .clk(clk),
-      .done(done[1]),
-      .errors(errors[1])
+      .done(done[1])
   );
 
   // four rows of 256x256
@@ -35,8 +32,7 @@ module tb;
       .WIDTH(300)
   ) u_sp_256x256 (
       .clk(clk),
-      .done(done[2]),
-      .errors(errors[2])
+      .done(done[2])
   );
 
   // 64x256 for a shallow wide buffer
@@ -45,8 +41,7 @@ module tb;
       .WIDTH(577)
   ) u_sp_64x256 (
       .clk(clk),
-      .done(done[3]),
-      .errors(errors[3])
+      .done(done[3])
   );
 
   ram_1r1w_case #(
@@ -54,8 +49,7 @@ module tb;
       .WIDTH(40)
   ) u_1r1w_flops (
       .clk(clk),
-      .done(done[4]),
-      .errors(errors[4])
+      .done(done[4])
   );
 
   // two rows of 128x64
@@ -64,8 +58,7 @@ module tb;
       .WIDTH(208)
   ) u_1r1w_128x64 (
       .clk(clk),
-      .done(done[5]),
-      .errors(errors[5])
+      .done(done[5])
   );
 
   ram_1r1w_case #(
@@ -73,8 +66,7 @@ module tb;
       .WIDTH(513)
   ) u_1r1w_64x64 (
       .clk(clk),
-      .done(done[6]),
-      .errors(errors[6])
+      .done(done[6])
   );
 
   // narrow and mid-depth tiles
@@ -83,8 +75,7 @@ module tb;
       .WIDTH(30)
   ) u_sp_256x32 (
       .clk(clk),
-      .done(done[7]),
-      .errors(errors[7])
+      .done(done[7])
   );
 
   ram_sp_case #(
@@ -92,8 +83,7 @@ module tb;
       .WIDTH(34)
   ) u_sp_256x34 (
       .clk(clk),
-      .done(done[8]),
-      .errors(errors[8])
+      .done(done[8])
   );
 
   ram_sp_case #(
@@ -101,8 +91,7 @@ module tb;
       .WIDTH(100)
   ) u_sp_128x64 (
       .clk(clk),
-      .done(done[9]),
-      .errors(errors[9])
+      .done(done[9])
   );
 
   ram_1r1w_case #(
@@ -110,22 +99,14 @@ module tb;
       .WIDTH(200)
   ) u_1r1w_32x46 (
       .clk(clk),
-      .done(done[10]),
-      .errors(errors[10])
+      .done(done[10])
   );
 
+  // every mismatch of every wrapper is counted
   initial begin
-    int total;
+    error_limit = 0;
     wait (&done);
-    total = 0;
-    for (int c = 0; c < CASES; c++) total += errors[c];
-    if (total == 0) begin
-      $display("PASS: ram, %0d wrappers", CASES);
-      $finish;
-    end else begin
-      $display("FAIL: ram, %0d mismatches", total);
-      $fatal(1, "ram test failed");
-    end
+    finish("ram", $sformatf("%0d wrappers", CASES));
   end
 
 endmodule

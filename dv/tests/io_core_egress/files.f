@@ -1,5 +1,6 @@
 -Irtl
 rtl/bd_pkg.sv
+dv/tests/common/bd_unit_pkg.sv
 rtl/if/bd_rsp_if.sv
 rtl/if/bd_snp_if.sv
 rtl/common/bd_fifo.sv

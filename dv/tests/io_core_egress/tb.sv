@@ -1,5 +1,6 @@
 module tb;
   import bd_pkg::*;
+  import bd_unit_pkg::*;
 
   localparam int NUM_WRITERS = NUM_BANKS + 1;
   localparam int CYCLES = 8000;
@@ -21,10 +22,10 @@ module tb;
     S_WRITTEN
   } tb_slot_e;
 
-  logic clk = 1'b0;
+  logic clk;
   logic rst_n;
 
-  always #5 clk = ~clk;
+  initial run_clock(clk);
 
   localparam int RAC = NUM_BANKS;
 
@@ -182,27 +183,12 @@ module tb;
       reqs_core[c]  = 0;
       for (int w = 0; w < NUM_WRITERS; w++)
       if (full_seen[w][c] !== (free_start[c] == 0))
-        $fatal(
-            1,
-            "writer %0d sees core %0d full %b with %0d slots free",
-            w,
-            c,
-            full_seen[w][c],
-            free_start[c]
-        );
+        fail($sformatf("writer %0d sees core %0d full %b with %0d slots free", w, c, full_seen[w][c], free_start[c]));
     end
     for (int b = 0; b < NUM_BANKS; b++) begin
       if (rsv_grant[b] !== bank_grant_due[b] ||
           (bank_grant_due[b] && int'(rsv_slot[b]) != bank_slot_due[b]))
-        $fatal(
-            1,
-            "bank %0d: grant %b slot %0d, expected %b slot %0d",
-            b,
-            rsv_grant[b],
-            rsv_slot[b],
-            bank_grant_due[b],
-            bank_slot_due[b]
-        );
+        fail($sformatf("bank %0d: grant %b slot %0d, expected %b slot %0d", b, rsv_grant[b], rsv_slot[b], bank_grant_due[b], bank_slot_due[b]));
       if (bank_grant_due[b]) claims[b].push_back('{int'(rsv_core_due[b]), bank_slot_due[b], 0});
     end
     taken = '0;
@@ -212,11 +198,11 @@ module tb;
       c = int'(rsv_core[RAC]);
       reqs_core[c]++;
       if (rsv_grant[RAC] !== (free_left[c] > 0))
-        $fatal(1, "RAC core %0d: grant %b with %0d slots free", c, rsv_grant[RAC], free_left[c]);
+        fail($sformatf("RAC core %0d: grant %b with %0d slots free", c, rsv_grant[RAC], free_left[c]));
       if (rsv_grant[RAC]) begin
         int s;
         s = int'(rsv_slot[RAC]);
-        if (slot_state[c][s] != S_FREE) $fatal(1, "RAC given slot %0d of core %0d, not free", s, c);
+        if (slot_state[c][s] != S_FREE) fail($sformatf("RAC given slot %0d of core %0d, not free", s, c));
         taken[c][s] = 1'b1;
         free_left[c]--;
         slot_state[c][s] = S_RESERVED;
@@ -228,7 +214,7 @@ module tb;
         if (free_start[c] == 0) full_refusals++;
       end
     end else if (rsv_grant[RAC]) begin
-      $fatal(1, "RAC granted without asking");
+      fail("RAC granted without asking");
     end
     bank_grant_due = '0;
     for (int c = 0; c < NUM_CORES; c++) begin
@@ -273,7 +259,7 @@ module tb;
       if (wr_valid[w] && w == RAC && line_q[wr_core[w]].size() == 0 &&
           wr_line[w].op inside {RSP_DATAS, RSP_DATAE, RSP_DATAM}) begin
         if (!core_rsp_valid[wr_core[w]] || core_rsp_beat[wr_core[w]])
-          $fatal(1, "core %0d: RAC data line to an empty buffer not on the port", wr_core[w]);
+          fail($sformatf("core %0d: RAC data line to an empty buffer not on the port", wr_core[w]));
         direct_beats++;
       end
       if (wr_valid[w]) begin
@@ -292,7 +278,7 @@ module tb;
         rsp_line_t exp;
         logic two;
         int b;
-        if (line_q[c].size() == 0) $fatal(1, "core %0d response with nothing written", c);
+        if (line_q[c].size() == 0) fail($sformatf("core %0d response with nothing written", c));
         exp = line_q[c][0].line;
         two = exp.op inside {RSP_DATAS, RSP_DATAE, RSP_DATAM};
         b   = mid_line[c] ? 1 : 0;
@@ -300,17 +286,7 @@ module tb;
             core_rsp_addr[c] !== {exp.addr, 6'b0} || core_rsp_beat[c] !== 1'(b) ||
             core_rsp_poison[c] !== exp.poison[b] ||
             (two && core_rsp_data[c] !== exp.data[b*BEAT_W+:BEAT_W]))
-          $fatal(
-              1,
-              "core %0d beat %0d: got op %0d id %0d addr %h beat %b, expected %p",
-              c,
-              b,
-              core_rsp_op[c],
-              core_rsp_id[c],
-              core_rsp_addr[c],
-              core_rsp_beat[c],
-              exp
-          );
+          fail($sformatf("core %0d beat %0d: got op %0d id %0d addr %h beat %b, expected %p", c, b, core_rsp_op[c], core_rsp_id[c], core_rsp_addr[c], core_rsp_beat[c], exp));
         beats_out++;
         if (two && !mid_line[c]) begin
           mid_line[c] = 1'b1;
@@ -322,7 +298,7 @@ module tb;
           lines_out++;
         end
       end else if (mid_line[c] && !core_rsp_valid[c]) begin
-        $fatal(1, "core %0d dropped valid between beats", c);
+        fail($sformatf("core %0d dropped valid between beats", c));
       end
     end
 
@@ -332,16 +308,16 @@ module tb;
         snp_took[src][c] = snp_valid[src][c] && snp_ready[src][c];
         if (snp_took[src][c]) snp_expect[src][c].push_back(snp_data[src][c]);
       end
-      if (snp_ready[0][c] && snp_ready[1][c]) $fatal(1, "both snoop sources taken at once");
+      if (snp_ready[0][c] && snp_ready[1][c]) fail("both snoop sources taken at once");
       if (core_snp_valid[c] && core_snp_ready[c]) begin
         snoop_t exp;
         int src;
         src = int'(core_snp_tag[c][SNP_TAG_FWD_BIT]);
-        if (snp_expect[src][c].size() == 0) $fatal(1, "core %0d snoop nobody sent", c);
+        if (snp_expect[src][c].size() == 0) fail($sformatf("core %0d snoop nobody sent", c));
         exp = snp_expect[src][c].pop_front();
         if (core_snp_op[c] !== exp.op || core_snp_addr[c] !== {exp.addr, 6'b0} ||
             core_snp_tag[c] !== exp.tag)
-          $fatal(1, "core %0d snoop %h/%h, expected %p", c, core_snp_addr[c], core_snp_tag[c], exp);
+          fail($sformatf("core %0d snoop %h/%h, expected %p", c, core_snp_addr[c], core_snp_tag[c], exp));
         snoops_out++;
       end
     end
@@ -459,17 +435,17 @@ module tb;
       cancel_valid[w] = 1'b0;
     end
     @(negedge clk);
-    if (rsv_grant[RAC] !== 1'b1) $fatal(1, "five-way: RAC not granted in its cycle");
-    if (rsv_grant[NUM_BANKS-1:0] !== '0) $fatal(1, "five-way: bank granted in the asking cycle");
+    if (rsv_grant[RAC] !== 1'b1) fail("five-way: RAC not granted in its cycle");
+    if (rsv_grant[NUM_BANKS-1:0] !== '0) fail("five-way: bank granted in the asking cycle");
     @(posedge clk);
     #1;
     rsv_valid = '0;
     @(negedge clk);
     for (int b = 0; b < NUM_BANKS; b++) begin
       if (rsv_grant[b] !== (b < RSP_LINES - 1))
-        $fatal(1, "five-way: bank %0d grant %b", b, rsv_grant[b]);
+        fail($sformatf("five-way: bank %0d grant %b", b, rsv_grant[b]));
     end
-    if (full_seen[0][core] !== 1'b1) $fatal(1, "five-way: core not full");
+    if (full_seen[0][core] !== 1'b1) fail("five-way: core not full");
   endtask
 
   // a data line the RAC writes to an idle buffer is on the port in its write cycle
@@ -482,7 +458,7 @@ module tb;
     rsv_valid[RAC] = 1'b1;
     rsv_core[RAC] = 3'd6;
     @(negedge clk);
-    if (!rsv_grant[RAC]) $fatal(1, "no grant on an idle buffer");
+    if (!rsv_grant[RAC]) fail("no grant on an idle buffer");
     slot = rsv_slot[RAC];
     @(posedge clk);
     #1;
@@ -494,14 +470,14 @@ module tb;
     @(negedge clk);
     if (!core_rsp_valid[6] || core_rsp_id[6] !== l.id || core_rsp_beat[6] !== 1'b0 ||
         core_rsp_data[6] !== l.data[BEAT_W-1:0])
-      $fatal(1, "beat 0 not on the port in the write cycle");
+      fail("beat 0 not on the port in the write cycle");
     @(posedge clk);
     #1;
     wr_valid = '0;
     @(negedge clk);
     if (!core_rsp_valid[6] || core_rsp_id[6] !== l.id || core_rsp_beat[6] !== 1'b1 ||
         core_rsp_data[6] !== l.data[LINE_W-1:BEAT_W])
-      $fatal(1, "beat 1 not on the port in the cycle after the write");
+      fail("beat 1 not on the port in the cycle after the write");
   endtask
 
   initial begin
@@ -550,37 +526,21 @@ module tb;
     mode = 0;
     repeat (100) cycle();
     for (int c = 0; c < NUM_CORES; c++) begin
-      if (line_q[c].size() != 0) $fatal(1, "core %0d: %0d lines never left", c, line_q[c].size());
+      if (line_q[c].size() != 0) fail($sformatf("core %0d: %0d lines never left", c, line_q[c].size()));
       for (int src = 0; src < 2; src++)
-      if (snp_expect[src][c].size() != 0) $fatal(1, "core %0d snoops stuck", c);
+      if (snp_expect[src][c].size() != 0) fail($sformatf("core %0d snoops stuck", c));
     end
     if (dut.u_core_egress_chk.bank_slot_hits == 0 || dut.u_core_egress_chk.rac_slot_hits == 0 ||
         dut.u_core_egress_chk.full_asked_hits == 0)
-      $fatal(
-          1,
-          "checker cover not reached: %0d %0d %0d",
-          dut.u_core_egress_chk.bank_slot_hits,
-          dut.u_core_egress_chk.rac_slot_hits,
-          dut.u_core_egress_chk.full_asked_hits
-      );
+      fail($sformatf("checker cover not reached: %0d %0d %0d", dut.u_core_egress_chk.bank_slot_hits, dut.u_core_egress_chk.rac_slot_hits, dut.u_core_egress_chk.full_asked_hits));
     if (full_refusals == 0 || cancels == 0 || five_way == 0 || rotated == 0 || same_cycle == 0 ||
         direct_beats == 0)
-      $fatal(
-          1,
-          "corner not reached: full %0d cancels %0d five-way %0d rotated %0d same cycle %0d direct %0d",
-          full_refusals,
-          cancels,
-          five_way,
-          rotated,
-          same_cycle,
-          direct_beats
-      );
-    $display(
-        "PASS io_core_egress: %0d lines, %0d beats, %0d grants, %0d refusals, %0d cancels, %0d snoops, covers %0d %0d %0d",
-        lines_out, beats_out, grants, refusals, cancels, snoops_out,
-        dut.u_core_egress_chk.bank_slot_hits, dut.u_core_egress_chk.rac_slot_hits,
-        dut.u_core_egress_chk.full_asked_hits);
-    $finish;
+      fail($sformatf("corner not reached: full %0d cancels %0d five-way %0d rotated %0d same cycle %0d direct %0d", full_refusals, cancels, five_way, rotated, same_cycle, direct_beats));
+    finish("io_core_egress", $sformatf(
+           "%0d lines, %0d beats, %0d grants, %0d refusals, %0d cancels, %0d snoops, covers %0d %0d %0d",
+           lines_out, beats_out, grants, refusals, cancels, snoops_out,
+           dut.u_core_egress_chk.bank_slot_hits, dut.u_core_egress_chk.rac_slot_hits,
+           dut.u_core_egress_chk.full_asked_hits));
   end
 
 endmodule

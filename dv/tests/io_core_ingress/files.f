@@ -1,5 +1,6 @@
 -Irtl
 rtl/bd_pkg.sv
+dv/tests/common/bd_unit_pkg.sv
 rtl/if/bd_init_if.sv
 rtl/if/bd_req_if.sv
 rtl/if/bd_pass_if.sv

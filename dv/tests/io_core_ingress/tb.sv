@@ -1,5 +1,6 @@
 module tb;
   import bd_pkg::*;
+  import bd_unit_pkg::*;
 
   localparam int CYCLES = 12000;
 
@@ -32,10 +33,10 @@ module tb;
     bank_evt_t evt;
   } evt_sched_t;
 
-  logic clk = 1'b0;
+  logic clk;
   logic rst_n;
 
-  always #5 clk = ~clk;
+  initial run_clock(clk);
 
   bd_init_if init ();
   bd_req_if req_out[NUM_BANKS] ();
@@ -212,30 +213,21 @@ module tb;
                                 input snp_tag_t tag, input txn_id_t id, input line_addr_t addr,
                                 input line_t data, input logic [1:0] poison, input logic is_wb);
     srsp_msg_t exp;
-    if (expect_out[c].size() == 0) $fatal(1, "%s core %0d: output nobody sent", where, c);
+    if (expect_out[c].size() == 0) fail($sformatf("%s core %0d: output nobody sent", where, c));
     if (wb_pending[c])
-      $fatal(1, "%s core %0d went before EVT_WB_DONE of %h", where, c, wb_pending_addr[c]);
+      fail($sformatf("%s core %0d went before EVT_WB_DONE of %h", where, c, wb_pending_addr[c]));
     exp = expect_out[c].pop_front();
     if (op !== exp.op || addr !== exp.addr)
-      $fatal(
-          1,
-          "%s core %0d: op %s addr %h, expected %s %h",
-          where,
-          c,
-          op.name(),
-          addr,
-          exp.op.name(),
-          exp.addr
-      );
+      fail($sformatf("%s core %0d: op %s addr %h, expected %s %h", where, c, op.name(), addr, exp.op.name(), exp.addr));
     if (is_wb) begin
       if (data !== exp.data || poison[0] !== |exp.poison)
-        $fatal(1, "%s core %0d: write-back line or poison differs", where, c);
+        fail($sformatf("%s core %0d: write-back line or poison differs", where, c));
     end else begin
       if (exp.op != SRSP_GRANTACK && tag !== exp.tag)
-        $fatal(1, "%s core %0d tag differs", where, c);
-      if (exp.op == SRSP_GRANTACK && id !== exp.id) $fatal(1, "%s core %0d id differs", where, c);
+        fail($sformatf("%s core %0d tag differs", where, c));
+      if (exp.op == SRSP_GRANTACK && id !== exp.id) fail($sformatf("%s core %0d id differs", where, c));
       if (exp.op == SRSP_SNPACKDATA && (data !== exp.data || poison !== exp.poison))
-        $fatal(1, "%s core %0d: snoop data differs", where, c);
+        fail($sformatf("%s core %0d: snoop data differs", where, c));
     end
     delivered_srsp++;
   endtask
@@ -243,9 +235,9 @@ module tb;
   task automatic sample ();
     // requests into port registers
     for (int c = 0; c < NUM_CORES; c++) begin
-      if (!ports_open && core_req_ready[c]) $fatal(1, "core %0d REQ ready before ports open", c);
+      if (!ports_open && core_req_ready[c]) fail($sformatf("core %0d REQ ready before ports open", c));
       if (!fabric_open && core_srsp_ready[c])
-        $fatal(1, "core %0d SRSP ready before fabric open", c);
+        fail($sformatf("core %0d SRSP ready before fabric open", c));
       req_took[c] = core_req_valid[c] && core_req_ready[c];
       if (req_took[c]) begin
         core_req_t r;
@@ -270,14 +262,14 @@ module tb;
       if (trk_alloc.valid[c]) begin
         core_req_t exp;
         trk_idx_t  t;
-        if (alloc_q[c].size() == 0) $fatal(1, "core %0d: tracker claim with no request", c);
+        if (alloc_q[c].size() == 0) fail($sformatf("core %0d: tracker claim with no request", c));
         exp = alloc_q[c].pop_front();
         if (trk_alloc.req[c] !== exp)
-          $fatal(1, "core %0d claim %p, expected %p", c, trk_alloc.req[c], exp);
+          fail($sformatf("core %0d claim %p, expected %p", c, trk_alloc.req[c], exp));
         t = {exp.core, exp.id};
-        if (model_busy[t]) $fatal(1, "core %0d claimed busy entry %0d", c, t);
+        if (model_busy[t]) fail($sformatf("core %0d claimed busy entry %0d", c, t));
         if (model_rel[t] && model_rel_addr[t] == exp.addr)
-          $fatal(1, "core %0d claimed entry %0d for the line its release record holds", c, t);
+          fail($sformatf("core %0d claimed entry %0d for the line its release record holds", c, t));
         claimed_list.push_back(t);
       end
     end
@@ -290,18 +282,12 @@ module tb;
         int c;
         got = bank_req[b];
         c   = int'(got.core);
-        if (bank_q[c][b].size() == 0) $fatal(1, "bank %0d: request of core %0d not sent", b, c);
+        if (bank_q[c][b].size() == 0) fail($sformatf("bank %0d: request of core %0d not sent", b, c));
         exp = bank_q[c][b].pop_front();
-        if (got !== exp) $fatal(1, "bank %0d: got %p, expected %p", b, got, exp);
+        if (got !== exp) fail($sformatf("bank %0d: got %p, expected %p", b, got, exp));
         for (int i = 0; i < alloc_q[c].size(); i++)
         if (alloc_q[c][i] == exp)
-          $fatal(
-              1,
-              "bank got a request before its claim: %p (claims %0d, now %0d)",
-              exp,
-              alloc_q[c].size(),
-              now
-          );
+          fail($sformatf("bank got a request before its claim: %p (claims %0d, now %0d)", exp, alloc_q[c].size(), now));
         req_seen_bank[c]++;
         delivered_req++;
         if (!model_pinned[{got.core, got.id}])
@@ -341,8 +327,8 @@ module tb;
         c = $clog2(wb_pass[b].cores);
         if (wb_pass[b].kind != PASS_WB || wb_pass[b].cores != core_vec_t'(1 << c) ||
             !wb_pass[b].has_data || !wb_pass[b].dirty)
-          $fatal(1, "bank %0d: malformed write-back pass", b);
-        if (addr_bank(wb_pass[b].addr) != bank_t'(b)) $fatal(1, "write-back in the wrong bank");
+          fail($sformatf("bank %0d: malformed write-back pass", b));
+        if (addr_bank(wb_pass[b].addr) != bank_t'(b)) fail("write-back in the wrong bank");
         check_srsp_out(c, "wb", SRSP_WBDATA, '0, '0, wb_pass[b].addr, wb_pass[b].data, {
                        1'b0, wb_pass[b].poison}, 1'b1);
         wb_pending[c] = 1'b1;
@@ -365,13 +351,13 @@ module tb;
       if (trk_valid[c] && trk_ready[c]) begin
         srsp_line_t l;
         l = trk_line[c];
-        if (l.core != core_t'(c)) $fatal(1, "srsp_trk core field");
-        if (l.op != SRSP_GRANTACK && l.tag[SNP_TAG_FWD_BIT]) $fatal(1, "forward tag on srsp_trk");
+        if (l.core != core_t'(c)) fail("srsp_trk core field");
+        if (l.op != SRSP_GRANTACK && l.tag[SNP_TAG_FWD_BIT]) fail("forward tag on srsp_trk");
         check_srsp_out(c, "trk", l.op, l.tag, l.id, l.addr, l.data, l.poison, 1'b0);
         if (l.op == SRSP_GRANTACK) begin
           trk_idx_t t;
           t = {core_t'(c), l.id};
-          if (!model_await[t]) $fatal(1, "GrantAck for entry %0d that is not granted", t);
+          if (!model_await[t]) fail($sformatf("GrantAck for entry %0d that is not granted", t));
           acked_list.push_back(t);
         end
       end
@@ -379,7 +365,7 @@ module tb;
         srsp_line_t l;
         l = fwd_line[c];
         if (l.core != core_t'(c) || !l.tag[SNP_TAG_FWD_BIT] || l.op == SRSP_GRANTACK)
-          $fatal(1, "bad message on srsp_fwd");
+          fail("bad message on srsp_fwd");
         check_srsp_out(c, "fwd", l.op, l.tag, l.id, l.addr, l.data, l.poison, 1'b0);
       end
     end
@@ -387,7 +373,7 @@ module tb;
     // error log
     if (err.valid) begin
       errors_logged++;
-      if (err.rec.source != ERR_SRC_CORE) $fatal(1, "error source %0d", err.rec.source);
+      if (err.rec.source != ERR_SRC_CORE) fail($sformatf("error source %0d", err.rec.source));
       if (err.rec.syndrome == SYN_SRSP_BEAT) begin
         srsp_err_seen[err.rec.core]++;
       end else begin
@@ -398,7 +384,7 @@ module tb;
               err_expect[i].core == int'(err.rec.core) && err_expect[i].addr == err.rec.addr)
             hit = i;
         end
-        if (hit < 0) $fatal(1, "unexpected error record %p", err.rec);
+        if (hit < 0) fail($sformatf("unexpected error record %p", err.rec));
         err_expect.delete(hit);
       end
     end
@@ -600,7 +586,7 @@ module tb;
     core_req_addr[4] = {addr_in_bank(1), 6'd0};
     core_id_out[4][2] = 1'b1;
     @(negedge clk);
-    if (!core_req_ready[4]) $fatal(1, "idle port not ready");
+    if (!core_req_ready[4]) fail("idle port not ready");
     sample ();
     @(posedge clk);
     #1;
@@ -608,7 +594,7 @@ module tb;
     core_req_valid[4] = 1'b0;
     @(negedge clk);
     if (!bank_valid[1] || bank_req[1].core != 3'd4 || !trk_alloc.valid[4])
-      $fatal(1, "request did not reach the idle bank the next cycle");
+      fail("request did not reach the idle bank the next cycle");
     bypass_hits++;
     sample ();
     @(posedge clk);
@@ -632,7 +618,7 @@ module tb;
       cycle();
       core_req_valid[6] = 1'b0;
     end
-    if (err_expect.size() != 0) $fatal(1, "ID-busy request not logged");
+    if (err_expect.size() != 0) fail("ID-busy request not logged");
     model_busy[t] = 1'b0;
     model_pinned[t] = 1'b0;
 
@@ -646,7 +632,7 @@ module tb;
     core_id_out[6][5] = 1'b1;
     repeat (15) begin
       @(negedge clk);
-      if (trk_alloc.valid[6]) $fatal(1, "request taken while its entry awaits GrantAck");
+      if (trk_alloc.valid[6]) fail("request taken while its entry awaits GrantAck");
       sample ();
       @(posedge clk);
       #1;
@@ -656,7 +642,7 @@ module tb;
     model_busy[t]  = 1'b0;
     model_await[t] = 1'b0;
     repeat (4) cycle();
-    if (alloc_q[6].size() != 0) $fatal(1, "held request not taken after the entry freed");
+    if (alloc_q[6].size() != 0) fail("held request not taken after the entry freed");
     held_reqs++;
   endtask
 
@@ -676,13 +662,13 @@ module tb;
     core_id_out[4][3] = 1'b1;
     repeat (10) begin
       @(negedge clk);
-      if (trk_alloc.valid[4]) $fatal(1, "request taken for the line its release record holds");
+      if (trk_alloc.valid[4]) fail("request taken for the line its release record holds");
       finish_cycle();
       core_req_valid[4] = 1'b0;
     end
     model_rel[t] = 1'b0;
     @(negedge clk);
-    if (!trk_alloc.valid[4]) $fatal(1, "held request not taken once the release record cleared");
+    if (!trk_alloc.valid[4]) fail("held request not taken once the release record cleared");
     finish_cycle();
     repeat (4) cycle();
     held_reqs++;
@@ -697,11 +683,11 @@ module tb;
     core_req_addr[4] = {held, 6'd0};
     core_id_out[4][4] = 1'b1;
     @(negedge clk);
-    if (!core_req_ready[4]) $fatal(1, "idle port not ready");
+    if (!core_req_ready[4]) fail("idle port not ready");
     finish_cycle();
     core_req_valid[4] = 1'b0;
     @(negedge clk);
-    if (!trk_alloc.valid[4]) $fatal(1, "request not taken in the cycle after the port");
+    if (!trk_alloc.valid[4]) fail("request not taken in the cycle after the port");
     finish_cycle();
     repeat (4) cycle();
     model_rel[t] = 1'b0;
@@ -717,7 +703,7 @@ module tb;
     core_req_addr[2] = {addr_in_bank(0), 6'd0};
     core_id_out[2][7] = 1'b1;
     @(negedge clk);
-    if (!core_req_ready[2]) $fatal(1, "idle port not ready");
+    if (!core_req_ready[2]) fail("idle port not ready");
     sample ();
     @(posedge clk);
     #1;
@@ -728,7 +714,7 @@ module tb;
     core_req_addr[2]  = {addr_in_bank(1), 6'd0};
     repeat (10) cycle();
     if (err_expect.size() != 0 || alloc_q[2].size() != 0)
-      $fatal(1, "back-to-back duplicate not refused");
+      fail("back-to-back duplicate not refused");
     model_pinned[t] = 1'b0;
     model_busy[t] = 1'b0;
     core_id_out[2][7] = 1'b0;
@@ -786,7 +772,7 @@ module tb;
           if (req_seen_bank[c] < lo) lo = req_seen_bank[c];
           if (req_seen_bank[c] > hi) hi = req_seen_bank[c];
         end
-        if (lo * 2 < hi) $fatal(1, "bank 0 shared unevenly: %0d to %0d", lo, hi);
+        if (lo * 2 < hi) fail($sformatf("bank 0 shared unevenly: %0d to %0d", lo, hi));
       end
       if (i == CYCLES / 2) begin
         do_reset();
@@ -800,32 +786,19 @@ module tb;
     repeat (300) cycle();
     for (int c = 0; c < NUM_CORES; c++) begin
       if (expect_out[c].size() != 0 || send_q[c].size() != 0)
-        $fatal(
-            1,
-            "core %0d: snoop responses stuck (%0d, %0d)",
-            c,
-            expect_out[c].size(),
-            send_q[c].size()
-        );
-      if (alloc_q[c].size() != 0) $fatal(1, "core %0d: requests never claimed", c);
+        fail($sformatf("core %0d: snoop responses stuck (%0d, %0d)", c, expect_out[c].size(), send_q[c].size()));
+      if (alloc_q[c].size() != 0) fail($sformatf("core %0d: requests never claimed", c));
       for (int b = 0; b < NUM_BANKS; b++)
-      if (bank_q[c][b].size() != 0) $fatal(1, "core %0d bank %0d: requests stuck", c, b);
+      if (bank_q[c][b].size() != 0) fail($sformatf("core %0d bank %0d: requests stuck", c, b));
       if (srsp_err_seen[c] != srsp_err_expect[c])
-        $fatal(
-            1,
-            "core %0d: %0d beat errors logged, %0d expected",
-            c,
-            srsp_err_seen[c],
-            srsp_err_expect[c]
-        );
+        fail($sformatf("core %0d: %0d beat errors logged, %0d expected", c, srsp_err_seen[c], srsp_err_expect[c]));
     end
-    if (err_expect.size() != 0) $fatal(1, "%0d request errors never logged", err_expect.size());
+    if (err_expect.size() != 0) fail($sformatf("%0d request errors never logged", err_expect.size()));
     if (waited_behind_wb == 0 || held_reqs < 2 || decoys == 0)
-      $fatal(1, "corner not reached: behind wb %0d held %0d", waited_behind_wb, held_reqs);
-    $display(
-        "PASS io_core_ingress: %0d requests, %0d snoop responses, %0d errors, %0d held, %0d behind a write-back",
-        delivered_req, delivered_srsp, errors_logged, held_reqs, waited_behind_wb);
-    $finish;
+      fail($sformatf("corner not reached: behind wb %0d held %0d", waited_behind_wb, held_reqs));
+    finish("io_core_ingress", $sformatf(
+           "%0d requests, %0d snoop responses, %0d errors, %0d held, %0d behind a write-back",
+           delivered_req, delivered_srsp, errors_logged, held_reqs, waited_behind_wb));
   end
 
 endmodule

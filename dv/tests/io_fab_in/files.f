@@ -1,5 +1,6 @@
 -Irtl
 rtl/bd_pkg.sv
+dv/tests/common/bd_unit_pkg.sv
 rtl/if/bd_cfg_if.sv
 rtl/if/bd_init_if.sv
 rtl/if/bd_fab_rx_if.sv

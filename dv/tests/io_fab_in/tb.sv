@@ -1,5 +1,6 @@
 module tb;
   import bd_pkg::*;
+  import bd_unit_pkg::*;
 
   localparam int CYCLES = 8000;
   localparam cluster_t OWN_CLUSTER = 3'd2;
@@ -29,10 +30,10 @@ module tb;
     syndrome_e verdict;
   } rx_msg_t;
 
-  logic clk = 1'b0;
+  logic clk;
   logic rst_n;
 
-  always #5 clk = ~clk;
+  initial run_clock(clk);
 
   bd_init_if init ();
   bd_cfg_if cfg ();
@@ -307,17 +308,15 @@ module tb;
     if (rec.syndrome !== m.verdict || rec.source !== ERR_SRC_FABRIC ||
         rec.msg_type !== 5'(m.hdr.msg_type) || rec.src_node !== m.hdr.src ||
         rec.addr !== m.hdr.addr)
-      $fatal(
-          1, "%s: log record %p, expected syndrome %s for %p", name, rec, m.verdict.name(), m.hdr
-      );
+      fail($sformatf("%s: log record %p, expected syndrome %s for %p", name, rec, m.verdict.name(), m.hdr));
     logged[port]++;
     seen_syndrome[port][int'(m.verdict)]++;
   endtask
 
   task automatic check_rx(input string name, input logic valid, input fab_hdr_t hdr,
                           input logic want, input rx_msg_t m);
-    if (valid !== want) $fatal(1, "%s valid %b, expected %b (%p)", name, valid, want, m.hdr);
-    if (want && hdr !== m.hdr) $fatal(1, "%s header %p, expected %p", name, hdr, m.hdr);
+    if (valid !== want) fail($sformatf("%s valid %b, expected %b (%p)", name, valid, want, m.hdr));
+    if (want && hdr !== m.hdr) fail($sformatf("%s header %p, expected %p", name, hdr, m.hdr));
   endtask
 
   task automatic cycle();
@@ -331,12 +330,12 @@ module tb;
 
     // the RAC sees every DAT message in the cycle it is on the port, before any check
     if (dat_port.valid !== (in_valid[PORT_DAT] && fabric_open))
-      $fatal(1, "dat_port valid %b with the port valid %b", dat_port.valid, in_valid[PORT_DAT]);
+      fail($sformatf("dat_port valid %b with the port valid %b", dat_port.valid, in_valid[PORT_DAT]));
     if (dat_port.valid && dat_port.hdr !== port_dat.hdr)
-      $fatal(1, "dat_port header differs from the port's");
-    if (!fabric_open && in_ready != '0) $fatal(1, "port ready while the fabric side is closed");
+      fail("dat_port header differs from the port's");
+    if (!fabric_open && in_ready != '0) fail("port ready while the fabric side is closed");
     if (fabric_open && rst_n && (!in_ready[PORT_RSP] || !in_ready[PORT_DAT]))
-      $fatal(1, "rsp or dat port not ready while open");
+      fail("rsp or dat port not ready while open");
 
     // rsp and dat: exactly one cycle after the handshake
     t = last_rsp.hdr.msg_type;
@@ -348,7 +347,7 @@ module tb;
     check_rx("to_ctl", to_ctl.valid, to_ctl.hdr,
              last_rsp_valid && last_rsp.verdict == SYN_NONE && t == MSG_CLRESETACK, last_rsp);
     if (err_rsp.valid !== (last_rsp_valid && last_rsp.verdict != SYN_NONE))
-      $fatal(1, "err_rsp valid %b for %p", err_rsp.valid, last_rsp.hdr);
+      fail($sformatf("err_rsp valid %b for %p", err_rsp.valid, last_rsp.hdr));
     if (err_rsp.valid) check_err("err_rsp", err_rsp.rec, last_rsp, PORT_RSP);
     if (last_rsp_valid && last_rsp.verdict == SYN_NONE) delivered[PORT_RSP]++;
 
@@ -356,20 +355,20 @@ module tb;
              last_dat_valid && last_dat.verdict == SYN_NONE, last_dat);
     if (to_rac_dat.valid && (to_rac_dat.data !== last_dat.data ||
                              to_rac_dat.poison !== last_dat.poison))
-      $fatal(1, "to_rac_dat payload differs");
+      fail("to_rac_dat payload differs");
     if (err_dat.valid !== (last_dat_valid && last_dat.verdict != SYN_NONE))
-      $fatal(1, "err_dat valid %b for %p", err_dat.valid, last_dat.hdr);
+      fail($sformatf("err_dat valid %b for %p", err_dat.valid, last_dat.hdr));
     if (err_dat.valid) check_err("err_dat", err_dat.rec, last_dat, PORT_DAT);
     if (to_rac_dat.valid) delivered[PORT_DAT]++;
 
     // fwd: in order, failed ones logged without waiting for the handler
-    if (err_fwd.valid && to_fwd.valid) $fatal(1, "fwd forwarded and logged in one cycle");
+    if (err_fwd.valid && to_fwd.valid) fail("fwd forwarded and logged in one cycle");
     if (err_fwd.valid || (to_fwd.valid && fwd_ready)) begin
       rx_msg_t m;
-      if (fwd_expect.size() == 0) $fatal(1, "fwd output with nothing sent");
+      if (fwd_expect.size() == 0) fail("fwd output with nothing sent");
       m = fwd_expect.pop_front();
       if (err_fwd.valid) begin
-        if (m.verdict == SYN_NONE) $fatal(1, "good forward logged: %p", m.hdr);
+        if (m.verdict == SYN_NONE) fail($sformatf("good forward logged: %p", m.hdr));
         check_err("err_fwd", err_fwd.rec, m, PORT_FWD);
       end else begin
         check_rx("to_fwd", 1'b1, to_fwd.hdr, m.verdict == SYN_NONE, m);
@@ -445,13 +444,12 @@ module tb;
 
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int s = 1; s <= 6; s++) begin
-        if (seen_syndrome[p][s] == 0) $fatal(1, "port %0d never logged syndrome %0d", p, s);
+        if (seen_syndrome[p][s] == 0) fail($sformatf("port %0d never logged syndrome %0d", p, s));
       end
-      if (delivered[p] < 500) $fatal(1, "port %0d delivered only %0d", p, delivered[p]);
+      if (delivered[p] < 500) fail($sformatf("port %0d delivered only %0d", p, delivered[p]));
     end
-    $display("PASS io_fab_in: delivered %0d/%0d/%0d, logged %0d/%0d/%0d", delivered[0],
-             delivered[1], delivered[2], logged[0], logged[1], logged[2]);
-    $finish;
+    finish("io_fab_in", $sformatf("delivered %0d/%0d/%0d, logged %0d/%0d/%0d", delivered[0],
+                                  delivered[1], delivered[2], logged[0], logged[1], logged[2]));
   end
 
 endmodule

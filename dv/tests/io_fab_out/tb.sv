@@ -1,5 +1,6 @@
 module tb;
   import bd_pkg::*;
+  import bd_unit_pkg::*;
 
   localparam int NUM_SRC = 6;
   localparam int NUM_VNET_PORTS = 3;
@@ -12,10 +13,10 @@ module tb;
     logic poison;
   } tx_msg_t;
 
-  logic clk = 1'b0;
+  logic clk;
   logic rst_n;
 
-  always #5 clk = ~clk;
+  initial run_clock(clk);
 
   bd_cfg_if cfg ();
   bd_fab_tx_if src_if[NUM_SRC] ();
@@ -107,7 +108,7 @@ module tb;
     text = "123456789";
     bits = new[72];
     for (int c = 0; c < 9; c++) for (int b = 0; b < 8; b++) bits[c*8+b] = text[c][7-b];
-    if (ref_crc_bits(bits, 72) !== 32'h0376_e6e7) $fatal(1, "reference crc self test failed");
+    if (ref_crc_bits(bits, 72) !== 32'h0376_e6e7) fail("reference crc self test failed");
   endtask
 
   function automatic int src_vnet_port(input int src);
@@ -178,21 +179,21 @@ module tb;
     fab_hdr_t exp_hdr;
     src = int'(hdr.seq[15:13]);
     if (src >= NUM_SRC || src_vnet_port(src) != port)
-      $fatal(1, "port %0d carried a message of source %0d", port, src);
+      fail($sformatf("port %0d carried a message of source %0d", port, src));
     if (expect_q[src].size() == 0)
-      $fatal(1, "port %0d: message from source %0d not sent", port, src);
+      fail($sformatf("port %0d: message from source %0d not sent", port, src));
     exp = expect_q[src].pop_front();
     exp_hdr = exp.hdr;
     exp_hdr.src = {1'b0, OWN_CLUSTER};
     if (hdr !== exp_hdr)
-      $fatal(1, "port %0d src %0d header %h, expected %h", port, src, hdr, exp_hdr);
+      fail($sformatf("port %0d src %0d header %h, expected %h", port, src, hdr, exp_hdr));
     if (port == 2) begin
       if (data !== exp.data || poison !== exp.poison)
-        $fatal(1, "dat payload mismatch from source %0d", src);
+        fail($sformatf("dat payload mismatch from source %0d", src));
       if (crc !== ref_crc_dat(exp_hdr, exp.data, exp.poison))
-        $fatal(1, "dat crc %h, expected %h", crc, ref_crc_dat(exp_hdr, exp.data, exp.poison));
+        fail($sformatf("dat crc %h, expected %h", crc, ref_crc_dat(exp_hdr, exp.data, exp.poison)));
     end else if (crc !== ref_crc_hdr(exp_hdr)) begin
-      $fatal(1, "port %0d crc %h, expected %h", port, crc, ref_crc_hdr(exp_hdr));
+      fail($sformatf("port %0d crc %h, expected %h", port, crc, ref_crc_hdr(exp_hdr)));
     end
     received++;
   endtask
@@ -220,7 +221,7 @@ module tb;
     fwd_dat_inside = expect_q[4].size();
 
     // a request that finds nothing ahead of it is on the port in the next cycle
-    if (req_next_due && !out_valid[0]) $fatal(1, "request not on the port a cycle after its offer");
+    if (req_next_due && !out_valid[0]) fail("request not on the port a cycle after its offer");
     req_inside   = expect_q[0].size() - int'(out_valid[0] && out_ready[0]);
     req_next_due = took[0] && req_inside == 0;
     if (req_next_due) req_direct++;
@@ -229,7 +230,7 @@ module tb;
     // is inside, and leaves only after every such message taken before it.
     if (took[2]) begin
       if (fwd_dat_inside != 0)
-        $fatal(1, "forward answer taken with %0d forward DAT messages inside", fwd_dat_inside);
+        fail($sformatf("forward answer taken with %0d forward DAT messages inside", fwd_dat_inside));
       fwd_rsp_marks.push_back(fwd_dat_taken);
     end
     fwd_dat_taken += int'(took[4]);
@@ -245,7 +246,7 @@ module tb;
           if (o != s && took[o] && src_vnet_port(o) == src_vnet_port(s)) wait_count[s]++;
         end
         if (wait_count[s] > max_wait) max_wait = wait_count[s];
-        if (wait_count[s] > 2) $fatal(1, "source %0d passed over %0d times", s, wait_count[s]);
+        if (wait_count[s] > 2) fail($sformatf("source %0d passed over %0d times", s, wait_count[s]));
       end
     end
 
@@ -269,14 +270,10 @@ module tb;
       rmsg = fab_msg_t'(rsp_msg);
       if (rmsg.hdr.seq[15:13] == 3'd2) begin
         int mark;
-        if (fwd_rsp_marks.size() == 0) $fatal(1, "forward answer left without entering");
+        if (fwd_rsp_marks.size() == 0) fail("forward answer left without entering");
         mark = fwd_rsp_marks.pop_front();
         if (fwd_dat_left < mark)
-          $fatal(
-              1,
-              "forward answer left with %0d earlier forward DAT messages inside",
-              mark - fwd_dat_left
-          );
+          fail($sformatf("forward answer left with %0d earlier forward DAT messages inside", mark - fwd_dat_left));
       end
       check_output(1, rmsg.hdr, '0, 1'b0, rmsg.crc);
     end
@@ -345,15 +342,14 @@ module tb;
     for (int i = 0; i < 200; i++) cycle();
     for (int s = 0; s < NUM_SRC; s++) begin
       if (src_valid[s] || expect_q[s].size() != 0)
-        $fatal(1, "source %0d: %0d messages never left", s, expect_q[s].size());
-      if (sent[s] < 200) $fatal(1, "source %0d sent only %0d messages", s, sent[s]);
+        fail($sformatf("source %0d: %0d messages never left", s, expect_q[s].size()));
+      if (sent[s] < 200) fail($sformatf("source %0d sent only %0d messages", s, sent[s]));
     end
-    if (max_wait != 2) $fatal(1, "three-way contention never seen (max wait %0d)", max_wait);
-    if (fwd_held == 0) $fatal(1, "forward answer never held behind DAT");
-    if (req_direct == 0) $fatal(1, "no request went straight to the port register");
-    $display("PASS io_fab_out: %0d messages checked, longest wait %0d, forward answer held %0d",
-             received, max_wait, fwd_held);
-    $finish;
+    if (max_wait != 2) fail($sformatf("three-way contention never seen (max wait %0d)", max_wait));
+    if (fwd_held == 0) fail("forward answer never held behind DAT");
+    if (req_direct == 0) fail("no request went straight to the port register");
+    finish("io_fab_out", $sformatf("%0d messages checked, longest wait %0d, forward answer held %0d",
+                                   received, max_wait, fwd_held));
   end
 
 endmodule

@@ -1,12 +1,13 @@
 module tb;
+  import bd_unit_pkg::*;
 
   localparam int CYCLES = 20000;
   localparam int WIDTH = 8;
 
-  logic clk = 1'b0;
+  logic clk;
   logic rst_n;
 
-  always #5 clk = ~clk;
+  initial run_clock(clk);
 
   // queues of depth 3 and 4, arbiters of 4 and 5 with and without hold
   logic [1:0] in_valid;
@@ -120,9 +121,9 @@ module tb;
     repeat (CYCLES / 2) @(posedge clk);
     rst_n <= 1'b0;
     repeat (2) @(posedge clk);
-    if (pops < 1000 || grants < 1000) $error("too little traffic: %0d pops, %0d grants", pops, grants);
-    else $display("PASS formal_sva_common at %0t: %0d pops, %0d grants", $time, pops, grants);
-    $finish;
+    if (pops < 1000 || grants < 1000)
+      fail($sformatf("too little traffic: %0d pops, %0d grants", pops, grants));
+    finish("formal_sva_common", $sformatf("%0d pops, %0d grants", pops, grants));
   end
 
 endmodule

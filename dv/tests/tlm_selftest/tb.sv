@@ -1,5 +1,6 @@
 module tb;
   import bd_pkg::*;
+  import bd_unit_pkg::*;
 
   import "DPI-C" function void bd_tlm_set_expect(input int on);
   import "DPI-C" function int bd_tlm_violations();
@@ -10,8 +11,8 @@ module tb;
   localparam line_addr_t LB = 40'h00_0000_2004;
   localparam line_addr_t LC = 40'h00_0000_3008;
 
-  logic clk = 1'b0;
-  always #5 clk = ~clk;
+  logic clk;
+  initial run_clock(clk);
 
   logic rst_n, apb_rst_n, por_n;
   logic [CLUSTER_W-1:0] cluster_id;
@@ -58,7 +59,7 @@ module tb;
   bd_tlm_mon mon (.*);
 
   epoch_t epoch;
-  int passes, mismatches, mark;
+  int mark;
 
   // stimulus, changed only at the falling edge
   task automatic idle(input int cycles);
@@ -294,14 +295,9 @@ module tb;
     int seen;
     idle(2);
     seen = bd_tlm_violations() - mark;
-    if (seen == expected) begin
-      passes++;
-      $display("tlm_selftest: ok       %s (%0d flagged)", name, seen);
-    end else begin
-      mismatches++;
-      $display("tlm_selftest: MISMATCH %s: expected %0d flagged, model flagged %0d", name,
-               expected, seen);
-    end
+    check(seen == expected, $sformatf("%s: expected %0d flagged, model flagged %0d", name,
+                                      expected, seen));
+    if (seen == expected) $display("tlm_selftest: ok %s (%0d flagged)", name, seen);
     mark = bd_tlm_violations();
   endtask
 
@@ -990,8 +986,7 @@ module tb;
     apb_pready = 1'b0;
     apb_pslverr = 1'b0;
     irq = 1'b0;
-    passes = 0;
-    mismatches = 0;
+    error_limit = 0;
     epoch = '0;
 
     bd_tlm_set_expect(1);
@@ -1011,10 +1006,7 @@ module tb;
     bad_ports();
     cluster_reset_resend();
 
-    $display("tlm_selftest: %0d passed, %0d failed", passes, mismatches);
-    if (mismatches == 0) $display("PASS");
-    else $error("tlm_selftest: %0d checks disagree with the model", mismatches);
-    $finish;
+    finish("tlm_selftest", $sformatf("%0d cases agree with the model", checks - errors));
   end
 
 endmodule

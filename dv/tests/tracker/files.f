@@ -1,5 +1,6 @@
 -Irtl
 rtl/bd_pkg.sv
+dv/tests/common/bd_unit_pkg.sv
 rtl/if/bd_trk_alloc_if.sv
 rtl/if/bd_lookup_if.sv
 rtl/if/bd_evt_if.sv

@@ -1,5 +1,6 @@
 module tb;
   import bd_pkg::*;
+  import bd_unit_pkg::*;
 
   localparam int WAYS = 2;
   localparam int POOL = 12;
@@ -102,10 +103,7 @@ module tb;
   logic   rst_n;
   longint cycle;
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = !clk;
-  end
+  initial run_clock(clk);
 
   // design under test
   bd_trk_alloc_if alloc ();
@@ -246,7 +244,6 @@ module tb;
   int sel[NUM_BANKS];
   err_expect_t err_expect[$];
   int errors_seen;
-  int checks;
   int grants;
   int snoops_done;
   int evicts;
@@ -258,7 +255,6 @@ module tb;
 
   // knobs for directed cases
   bit trace;
-  bit failed;
   bit issue_random;
   bit fwd_random;
   bit garbage_random;
@@ -278,18 +274,6 @@ module tb;
   int grant_order[$];
   int wake_order[$];
   int replay_count[NUM_TRK];
-
-  // checks
-  task automatic fail(input string text);
-    $display("tb: FAIL at cycle %0d: %s", cycle, text);
-    failed = 1'b1;
-    $fatal(1, "tracker test failed");
-  endtask
-
-  task automatic check(input bit condition, input string text);
-    checks++;
-    if (!condition) fail(text);
-  endtask
 
   function automatic int unsigned rand32();
     rng ^= rng << 13;
@@ -1718,7 +1702,9 @@ module tb;
     if ($value$plusargs("seed=%d", rng)) rng = rng * 32'h9E37_79B9 + 1;
     cycle = 0;
     trace = $test$plusargs("trace");
-    failed = 1'b0;
+
+    // the first failure stops the run, so the state printed at the end is the state it saw
+    error_limit = 1;
     rst_n = 1'b0;
     wbb_retire_d = 1'b0;
     wbb_retire_addr_d = '0;
@@ -1776,15 +1762,14 @@ module tb;
           "%0d expected error reports never came", err_expect.size()));
     $display("tb: grants %0d, snoop completions %0d, evictions %0d, merges %0d, waits %0d", grants,
              snoops_done, evicts, merges, waits);
-    $display("tb: forward waits %0d, forward wakes %0d, replays %0d, errors %0d, checks %0d",
-             fwd_waits, fwd_wakes, replays, errors_seen, checks);
-    $display("PASS tracker");
-    $finish;
+    $display("tb: forward waits %0d, forward wakes %0d, replays %0d, errors %0d", fwd_waits,
+             fwd_wakes, replays, errors_seen);
+    finish("tracker");
   end
 
   // what was still open when a check failed
   final begin
-    if (failed) begin
+    if (errors != 0) begin
       for (int t = 0; t < NUM_TRK; t++) begin
         if (req[t].active)
           $display(

@@ -3966,24 +3966,8 @@ module bd_tb_tests
       $display("round %0d: power-on reset at cycle %0d, epoch %0d, %0d L1 requests open, home busy lines %0d, fabric messages in flight %0d",
                round, cycle, dut_epoch, open_requests, home_busy_lines, fabric_pending());
 
-      // the whole chip goes down: every model loses its state
       resets = count_sent(MSG_CLRESET, '0, 1);
-      por_n <= 1'b0;
-      model_por_n <= 1'b0;
-      rst_n <= 1'b0;
-      dut_was_reset = 1;
-      cluster_acked = 0;
-      cycles(1);
-      l1_mode = MODE_DIRECTED;
-      rc_mode = MODE_DIRECTED;
-      for (int c = 0; c < NUM_CORES; c++) l1_cmd[c].delete();
-      for (int r = 0; r < NUM_REMOTE; r++) rc_cmd[r].delete();
-      shadow_power_off();
-      cycles(8 + rnd(8));
-      por_n <= 1'b1;
-      model_por_n <= 1'b1;
-      rst_n <= 1'b1;
-      wait_open();
+      chip_power_reset(8);
       expect_that(dut_epoch == 0, $sformatf("ClusterReset with epoch %0d after a power-on reset",
                                             dut_epoch));
       reg_read(REG_STATUS, data);
@@ -4058,6 +4042,362 @@ module bd_tb_tests
     wait_quiet();
     remote_do(1, CMD_LOAD, addr);
     wait_quiet();
+  endtask
+
+  // Power-on reset of the whole chip: the cluster, the L1s and the fabric models lose their
+  // state. The reset lasts 8 cycles and up to spread more.
+  task automatic chip_power_reset(int spread);
+    por_n <= 1'b0;
+    model_por_n <= 1'b0;
+    rst_n <= 1'b0;
+    dut_was_reset = 1;
+    cluster_acked = 0;
+    cycles(1);
+    l1_mode = MODE_DIRECTED;
+    rc_mode = MODE_DIRECTED;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      l1_cmd[c].delete();
+      srsp_hold[c] = 0;
+    end
+    for (int r = 0; r < NUM_REMOTE; r++) rc_cmd[r].delete();
+    shadow_power_off();
+    cycles(8 + rnd(spread));
+    por_n <= 1'b1;
+    model_por_n <= 1'b1;
+    rst_n <= 1'b1;
+    wait_open();
+  endtask
+
+  task automatic por_alone();
+    por_n <= 1'b0;
+    cycles(4);
+    por_n <= 1'b1;
+    cycles(1);
+  endtask
+
+  task automatic expect_epoch(epoch_t epoch, string when);
+    logic [APB_DATA_W-1:0] data;
+    reg_read(REG_STATUS, data);
+    expect_that(data[1:0] == 2'b11 && epoch_t'(data[5:4]) == epoch, $sformatf(
+                "STATUS %h %s, expected epoch %0d", data, when, epoch));
+  endtask
+
+  // the core's answer is held, so the snoop stays open until the test lets it go
+  task automatic open_snoop(int owner, int reader, line_addr_t addr, bit exclusive);
+    longint unsigned mark;
+    int index;
+    seen_kind_e kind;
+    core_run(owner, CMD_STORE, addr);
+    wait_quiet();
+    kind = exclusive ? SEEN_SNOOP_INV : SEEN_SNOOP_SHARED;
+    srsp_hold[owner] = 1;
+    mark = cycle;
+    core_do(reader, exclusive ? CMD_STORE : CMD_LOAD, addr);
+    index = -1;
+    for (int waited = 0; waited < 400 && index < 0; waited++) begin
+      @(posedge clk);
+      index = seen_index(kind, owner, addr, mark);
+    end
+    expect_that(index >= 0, $sformatf("no %s for %s reached l1_%0d", kind.name(), hex_addr(addr),
+                                      owner));
+    cycles(4);
+  endtask
+
+  task automatic expect_snoop_open(int owner, line_addr_t addr, longint unsigned from);
+    expect_that(seen_index(SEEN_SNPACK, owner, addr, from) < 0 &&
+                    seen_index(SEEN_SNPACKDATA, owner, addr, from) < 0, $sformatf(
+                "l1_%0d answered the snoop of %s before the reset", owner, hex_addr(addr)));
+  endtask
+
+  task automatic expect_snoop_result(int owner, int reader, line_addr_t addr, bit exclusive);
+    expect_that(last_op(reader) == (exclusive ? RSP_DATAM : RSP_DATAS), $sformatf(
+                "l1_%0d got %s for %s", reader, last_op(reader).name(), hex_addr(addr)));
+    expect_that(get_state(owner, addr) == (exclusive ? CL_I : CL_S), $sformatf(
+                "l1_%0d holds %s in %s", owner, hex_addr(addr), get_state(owner, addr).name()));
+  endtask
+
+  // register reset while a core holds its answer to a tracker snoop
+  task automatic test_reset_apb_snoop();
+    int counts[NUM_ERR_CLASSES];
+    int resets;
+    epoch_t epoch;
+    power_on();
+    quiet_channels();
+    port_watch = 1;
+    resets = count_sent(MSG_CLRESET, '0, 1);
+    epoch = dut_epoch;
+    for (int round = 0; round < 4; round++) begin
+      line_addr_t addr;
+      longint unsigned reset_cycle;
+      bit exclusive;
+      addr = line_at(round, 60, 'hD40 + round);
+      exclusive = round % 2 == 1;
+
+      // registers away from their reset values, and one error counted and logged
+      reg_write(REG_BACKOFF_BASE, 32'h30);
+      reg_write(REG_ESC_THRESHOLD, 32'h6);
+      reg_write(REG_IRQ_ENABLE, 32'hFF);
+      fabric_inject(stale_nack(addr, dut_epoch + 1));
+      cycles(40);
+      read_counters(counts);
+      expect_that(counts[ERRC_STALE] == 1, $sformatf("stale Nack counted%s", counts_text(counts)));
+      reg_expect(REG_IRQ_STATUS, 32'h1 << ERRC_STALE, "IRQ_STATUS before the register reset");
+      reg_expect(REG_LOG_STATUS, 32'h1, "LOG_STATUS before the register reset");
+      expect_that(irq, "irq low with the stale class pending and enabled");
+      reg_write(REG_CTRL, 32'h0);
+
+      open_snoop(2, 5, addr, exclusive);
+      reset_cycle = cycle;
+      apb_rst_n <= 1'b0;
+      cycles(3 + round);
+      apb_rst_n <= 1'b1;
+      cycles(1);
+      expect_snoop_open(2, addr, reset_cycle - 4);
+      $display("%s: register reset at cycle %0d with the snoop of l1_2 open", hex_addr(addr),
+               reset_cycle);
+      srsp_hold[2] = 0;
+      wait_core(5);
+      wait_quiet();
+      expect_snoop_result(2, 5, addr, exclusive);
+
+      reg_expect(REG_BACKOFF_BASE, 32'h10, "BACKOFF_BASE after the register reset");
+      reg_expect(REG_ESC_THRESHOLD, 32'h4, "ESC_THRESHOLD after the register reset");
+      reg_expect(REG_IRQ_ENABLE, 32'h0, "IRQ_ENABLE after the register reset");
+      reg_expect(REG_IRQ_STATUS, 32'h0, "IRQ_STATUS after the register reset");
+      reg_expect(REG_CTRL, 32'h1, "CTRL after the register reset");
+      reg_expect(REG_LOG_STATUS, 32'h0, "LOG_STATUS after the register reset");
+      expect_only_classes('0);
+      expect_epoch(epoch, "after the register reset");
+      expect_that(!irq, "irq asserted after the register reset");
+    end
+    expect_that(count_sent(MSG_CLRESET, '0, 1) == resets, "a register reset sent a ClusterReset");
+    for (int round = 0; round < 4; round++) remote_do(0, CMD_LOAD, line_at(round, 60, 'hD40 + round));
+    wait_quiet();
+  endtask
+
+  // Copies of a forward that the cluster has answered reach it between a fill's Data and its
+  // Unblock. The Data is held in the fabric so that each copy can be timed against it.
+  task automatic test_fwd_before_unblock();
+    localparam int ROUNDS = 8;
+    int landed;
+    int counts[NUM_ERR_CLASSES];
+    log_record_t records[$];
+    int overflow;
+    quiet_channels();
+    fabric_jitter = 0;
+    power_on();
+    landed = 0;
+    for (int round = 0; round < ROUNDS; round++) begin
+      line_addr_t addr;
+      msg_type_e old_type;
+      int old_index;
+      int answers;
+      int data_sent;
+      int sent_mark;
+      int data_index;
+      int copy_index;
+      int unblock_index;
+      tb_msg_t data;
+      tb_msg_t copy;
+      addr = line_at(round % NUM_BANKS, 61, 'hD80 + round);
+      old_type = round % 2 ? MSG_INV : MSG_FWDGETS;
+
+      // the cluster answers a FwdGetS and an Inv, and cluster 1 keeps the line in M
+      core_run(0, CMD_LOAD, addr);
+      remote_run(0, CMD_LOAD, addr);
+      remote_run(0, CMD_STORE, addr);
+      wait_quiet();
+      old_index = last_received(old_type, addr);
+      expect_that(old_index >= 0, $sformatf("no %s for %s", old_type.name(), hex_addr(addr)));
+      if (old_index < 0) break;
+
+      // the next fill comes from cluster 1
+      answers = count_sent(MSG_SHACK, addr, 0) + count_sent(MSG_SHWB, addr, 0) + count_sent(
+          MSG_NACKSD, addr, 0) + count_sent(MSG_INVACK, addr, 0) + count_sent(MSG_FWDACK, addr, 0);
+      data_sent = count_sent(MSG_DATA, addr, 0);
+      sent_mark = dut_sent.size();
+      hold_message(MSG_DATA, 1, addr, 0, 40, 1);
+      core_do(1, CMD_LOAD, addr);
+      wait_held(MSG_DATA, 1, addr, 400, data);
+      if (errors > 0) break;
+      copy = dut_received[old_index];
+      copy.fault = 3;
+      copy.due = data.due + 1 + round;
+      bag[DUT_NODE][VNET_FWD].push_back(copy);
+      wait_core(1);
+      wait_quiet();
+
+      data_index = last_received(MSG_DATA, addr);
+      copy_index = -1;
+      for (int i = dut_received.size() - 1; i >= 0 && copy_index < 0; i--)
+      if (dut_received[i].fault == 3 && dut_received[i].hdr.addr == addr) copy_index = i;
+      unblock_index = sent_index(MSG_UNBLOCK, addr, sent_mark);
+      expect_that(data_index >= 0 && copy_index >= 0 && unblock_index >= 0, $sformatf(
+                  "%s: Data %0d, copy %0d, Unblock %0d", hex_addr(addr), data_index, copy_index,
+                  unblock_index));
+      if (errors > 0) break;
+      $display("%s: copy of %s taken %0d cycles after the Data, Unblock sent %0d cycles after it",
+               hex_addr(addr), old_type.name(),
+               longint'(dut_received_cycle[copy_index]) - longint'(dut_received_cycle[data_index]),
+               longint'(dut_sent_cycle[unblock_index]) - longint'(dut_received_cycle[data_index]));
+      if (dut_received_cycle[copy_index] > dut_received_cycle[data_index] &&
+          dut_received_cycle[copy_index] < dut_sent_cycle[unblock_index])
+        landed++;
+
+      // the copy is dropped unanswered and the fill completes
+      expect_that(count_sent(MSG_SHACK, addr, 0) + count_sent(MSG_SHWB, addr, 0) + count_sent(
+                  MSG_NACKSD, addr, 0) + count_sent(MSG_INVACK, addr, 0) + count_sent(
+                  MSG_FWDACK, addr, 0) == answers, $sformatf(
+                  "the copy of an old %s for %s was answered", old_type.name(), hex_addr(addr)));
+      expect_that(count_sent(MSG_DATA, addr, 0) == data_sent, $sformatf(
+                  "the cluster sent Data for %s after the copy", hex_addr(addr)));
+      expect_that(last_op(1) == RSP_DATAS, $sformatf("l1_1 got %s for %s", last_op(1).name(),
+                                                     hex_addr(addr)));
+      read_counters(counts);
+      expect_that(counts[ERRC_REPLAY] == round + 1, $sformatf(
+                  "counters%s after %0d copies", counts_text(counts), round + 1));
+      core_run(2, CMD_STORE, addr);
+      remote_run(1, CMD_LOAD, addr);
+    end
+    $display("copies taken between a Data and its Unblock: %0d of %0d", landed, ROUNDS);
+    expect_that(landed > 0, "no copy reached the cluster between a Data and its Unblock");
+
+    // either replay syndrome fits a number behind every open one
+    expect_only_classes(1 << ERRC_REPLAY);
+    pop_log(records, overflow);
+    expect_that(records.size() == ROUNDS && overflow == 0, $sformatf(
+                "%0d log records, overflow %0d, for %0d copies", records.size(), overflow, ROUNDS));
+    foreach (records[i])
+      expect_that(records[i].syndrome inside {SYN_SEQ_WINDOW, SYN_SEQ_REPLAY}, $sformatf(
+                  "log record %0d: %s for %s", i, records[i].syndrome.name(),
+                  hex_addr(records[i].addr)));
+  endtask
+
+  // power-on reset alone at epoch 0, then of the whole chip, each with a tracker snoop open
+  task automatic test_reset_power_snoop();
+    line_addr_t addr;
+    int resets;
+    longint unsigned reset_cycle;
+    power_on();
+    quiet_channels();
+    port_watch = 1;
+
+    // alone it clears only the epoch, which is 0, so the snoop completes
+    addr = line_at(1, 62, 'hDC0);
+    resets = count_sent(MSG_CLRESET, '0, 1);
+    open_snoop(3, 6, addr, 0);
+    reset_cycle = cycle;
+    por_alone();
+    expect_snoop_open(3, addr, reset_cycle - 4);
+    srsp_hold[3] = 0;
+    wait_core(6);
+    wait_quiet();
+    expect_snoop_result(3, 6, addr, 0);
+    expect_that(count_sent(MSG_CLRESET, '0, 1) == resets, "power-on reset alone sent a ClusterReset");
+    expect_epoch(0, "after the power-on reset alone");
+    expect_only_classes('0);
+
+    // the whole chip, from epoch 1
+    cache_reset();
+    expect_that(dut_epoch == 1, $sformatf("epoch %0d after a cache reset", dut_epoch));
+    for (int round = 0; round < 2; round++) begin
+      bit exclusive;
+      exclusive = round == 1;
+      addr = line_at(2 + round, 62, 'hDC1 + round);
+      resets = count_sent(MSG_CLRESET, '0, 1);
+      open_snoop(3, 6, addr, exclusive);
+      reset_cycle = cycle;
+      expect_snoop_open(3, addr, reset_cycle - 4);
+      chip_power_reset(4);
+      $display("%s: power-on reset at cycle %0d with the snoop of l1_3 open", hex_addr(addr),
+               reset_cycle);
+      expect_that(dut_epoch == 0, $sformatf("ClusterReset with epoch %0d after a power-on reset",
+                                            dut_epoch));
+      expect_that(count_sent(MSG_CLRESET, '0, 1) > resets, "no ClusterReset after the power-on reset");
+      expect_epoch(0, "after the power-on reset");
+
+      // the line starts again from the home's memory
+      core_run(6, exclusive ? CMD_STORE : CMD_LOAD, addr);
+      expect_that(last_op(6) == (exclusive ? RSP_DATAM : RSP_DATAE), $sformatf(
+                  "l1_6 got %s for %s after the power-on reset", last_op(6).name(), hex_addr(addr)));
+      core_run(3, CMD_LOAD, addr);
+      remote_run(0, CMD_LOAD, addr);
+      wait_quiet();
+      cache_reset();
+    end
+    expect_only_classes('0);
+  endtask
+
+  // a dirty victim's PutM is sent, with its WbAck held in the fabric for hold cycles
+  task automatic evict_held(line_addr_t addr, int bank, int set, int core, int hold);
+    int filler;
+    int putms;
+    int wbacks;
+    core_run(core, CMD_STORE, addr);
+    core_run(core, CMD_EVICT, addr);
+    wait_quiet();
+    putms = count_sent(MSG_PUTM, addr, 0);
+    wbacks = received_for(MSG_WBACK, addr);
+    if (hold > 0) hold_message(MSG_WBACK, HOME_NODE, addr, 0, hold, 1);
+    filler = 0;
+    while (count_sent(MSG_PUTM, addr, 0) == putms && filler < 3 * NUM_WAYS) begin
+      core_run((core + 1 + filler) % NUM_CORES, CMD_LOAD, line_at(bank, set, 'h900 + filler));
+      cycles(10);
+      filler++;
+    end
+    expect_that(count_sent(MSG_PUTM, addr, 0) == putms + 1, $sformatf(
+                "%s was not written back", hex_addr(addr)));
+    if (hold > 0)
+      expect_that(received_for(MSG_WBACK, addr) == wbacks, $sformatf(
+                  "WbAck for %s taken while held", hex_addr(addr)));
+  endtask
+
+  // power-on reset alone at epoch 0, then of the whole chip, each with a PutM awaiting WbAck
+  task automatic test_reset_power_writeback();
+    line_addr_t addr;
+    int resets;
+    power_on();
+    quiet_channels();
+
+    // alone it clears only the epoch, which is 0, so the WbAck still frees the entry
+    addr = line_at(2, 63, 'hE00);
+    resets = count_sent(MSG_CLRESET, '0, 1);
+    evict_held(addr, 2, 63, 1, 300);
+    $display("%s: power-on reset alone at cycle %0d with its PutM awaiting WbAck", hex_addr(addr),
+             cycle);
+    por_alone();
+    wait_received(MSG_WBACK, addr, 600);
+    wait_quiet();
+    expect_home_memory(addr, 0);
+    expect_that(count_sent(MSG_CLRESET, '0, 1) == resets, "power-on reset alone sent a ClusterReset");
+    expect_epoch(0, "after the power-on reset alone");
+    expect_only_classes('0);
+    core_run(4, CMD_LOAD, addr);
+    remote_run(0, CMD_LOAD, addr);
+    wait_quiet();
+
+    // the whole chip, from epoch 1, with the WbAck held past the reset
+    cache_reset();
+    expect_that(dut_epoch == 1, $sformatf("epoch %0d after a cache reset", dut_epoch));
+    addr = line_at(3, 63, 'hE01);
+    resets = count_sent(MSG_CLRESET, '0, 1);
+    evict_held(addr, 3, 63, 2, HOLD_FOREVER);
+    $display("%s: power-on reset of the chip at cycle %0d with its PutM awaiting WbAck",
+             hex_addr(addr), cycle);
+    chip_power_reset(4);
+    expect_that(dut_epoch == 0, $sformatf("ClusterReset with epoch %0d after a power-on reset",
+                                          dut_epoch));
+    expect_that(count_sent(MSG_CLRESET, '0, 1) > resets, "no ClusterReset after the power-on reset");
+    expect_epoch(0, "after the power-on reset");
+
+    // the buffer entry is free again: the line is written back and acknowledged once more
+    evict_held(addr, 3, 63, 2, 0);
+    wait_received(MSG_WBACK, addr, 600);
+    wait_quiet();
+    expect_home_memory(addr, 0);
+    remote_run(1, CMD_LOAD, addr);
+    wait_quiet();
+    expect_only_classes('0);
   endtask
 
   // a power-on reset of the whole chip clears the home memory back to its initial lines
@@ -4141,6 +4481,10 @@ module bd_tb_tests
       "backoff_cap": test_backoff_cap();
       "reset_power": test_reset_power();
       "fwd_eviction": test_fwd_eviction();
+      "reset_apb_snoop": test_reset_apb_snoop();
+      "fwd_before_unblock": test_fwd_before_unblock();
+      "reset_power_snoop": test_reset_power_snoop();
+      "reset_power_writeback": test_reset_power_writeback();
       default: fail("tb", $sformatf("no test named '%s'", test_name));
     endcase
 
@@ -4149,7 +4493,7 @@ module bd_tb_tests
                              "case_model_reset_upgrade_granted", "case_model_reset_forward_target",
                              "case_model_reset_stale_request", "case_model_reset_late_owner_store",
                              "remote_stale_data", "remote_corrupt_data", "log_core",
-                             "reset_power"}))
+                             "reset_power", "fwd_before_unblock"}))
       expect_no_errors_logged();
     $display("home: %0d Nacks, %0d stale PutM, %0d messages dropped, %0d lines poisoned by resets",
              home_nacks, home_stale_putm, home_dropped, home_reset_poisoned);

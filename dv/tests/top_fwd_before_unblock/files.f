@@ -1,0 +1,2 @@
+-f dv/tb/files.f
++test=fwd_before_unblock

@@ -186,7 +186,8 @@ VERILATOR_COVERAGE ?= verilator_coverage
 coverage:
 	@status=0; \
 	$(PYTHON) dv/coverage/run_coverage.py --jobs $(COVERAGE_JOBS) --out $(COVERAGE_BUILD) \
-		--verilator $(VERILATOR) --verilator-coverage $(VERILATOR_COVERAGE) || status=1; \
+		--verilator $(VERILATOR) --verilator-coverage $(VERILATOR_COVERAGE) \
+		$(if $(ONLY),--only $(ONLY)) || status=1; \
 	VERILATOR_COVERAGE=$(VERILATOR_COVERAGE) dv/coverage/report.sh $(COVERAGE_BUILD) $(COVERAGE_MIN) \
 		|| status=1; \
 	exit $$status

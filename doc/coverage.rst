@@ -65,6 +65,11 @@ stopped at the test's time-out. A test marked ``randinit`` also gets
 ``+verilator+rand+reset+2``, so every variable without an initial value
 starts from a random value drawn from the seed.
 
+``make coverage ONLY=name1,name2`` builds and runs only the named tests, as
+``make test`` does. Its gate then fails on the points that those tests do
+not reach, but ``cover_points.txt`` gives the hits of the points they do
+reach, which confirms the points of new tests without a full run.
+
 A run passes under the same rule as ``make test``: exit status 0, a ``PASS``
 line and no ``FAIL`` in its log. Only passing runs are merged with
 ``verilator_coverage --write``. A run that fails, times out or does not build
@@ -251,7 +256,7 @@ Design review
      - DR-02: a forward for a line whose Data or GrantX has arrived and whose
        Unblock has not left
      - ``bd_cover_top``
-     - not hit
+     - ``top_fwd_before_unblock``
    * - ``c_snoop_not_pending``
      - DR-03: a snoop response reported with ``SYN_SNP_NOT_PENDING``
      - ``bd_cover_log``
@@ -515,7 +520,7 @@ Resets
    * - ``c_apb_reset_snoop``
      - ``apb_rst_n`` asserted with a core snoop open
      - ``bd_cover_top``
-     - not hit
+     - ``top_reset_apb_snoop``
    * - ``c_apb_reset_forward``
      - ``apb_rst_n`` asserted with a forward not yet answered
      - ``bd_cover_top``
@@ -539,7 +544,7 @@ Resets
    * - ``c_power_reset_snoop``
      - ``por_n`` asserted with a core snoop open
      - ``bd_cover_top``
-     - ``top_reset_power``
+     - ``top_reset_power_snoop``, ``top_reset_power``
    * - ``c_power_reset_forward``
      - ``por_n`` asserted with a forward not yet answered
      - ``bd_cover_top``
@@ -547,7 +552,7 @@ Resets
    * - ``c_power_reset_writeback``
      - ``por_n`` asserted with a write-back awaiting WbAck
      - ``bd_cover_top``
-     - not hit
+     - ``top_reset_power_writeback``
 
 Review cases without a point
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -597,18 +602,17 @@ coverage build reaches is reported as a note.
    * - Point
      - Reason
    * - ``c_apb_reset_snoop``
-     - No register reset of ``top_review_e``, ``top_reset_apb`` or
-       ``top_reset_apb_epoch`` falls while a tracker snoop is open.
+     - Reached in ``make test`` by ``top_reset_apb_snoop`` only, which has
+       not yet run in a coverage build.
    * - ``c_fwd_before_unblock``
-     - With the fill installed before its Unblock and the GrantAck taken
-       before the fill, no test has a forward reach the cluster between its
-       Data and its Unblock.
+     - Reached in ``make test`` by ``top_fwd_before_unblock`` only, which
+       has not yet run in a coverage build.
    * - ``c_power_reset_writeback``
-     - No power-on reset of ``top_reset_power`` falls while a write-back
-       buffer entry waits for its WbAck.
+     - Reached in ``make test`` by ``top_reset_power_writeback`` only,
+       which has not yet run in a coverage build.
    * - ``c_power_reset_snoop``
-     - Reached only by seed 2 of ``top_reset_power``, whose random stream
-       the coverage build need not draw.
+     - Reached in ``make test`` by ``top_reset_power_snoop`` and by seed 2
+       of ``top_reset_power``, neither yet run in a coverage build.
    * - ``c_power_reset_request``
      - Reached in ``make test`` by ``top_reset_ports`` and
        ``top_reset_power``, which have not yet run in a coverage build.
@@ -633,8 +637,11 @@ The line and branch figures below were measured with ``make coverage`` with
 2 jobs on a machine shared with other work, before the last changes of the
 remote path and before the tests of the reset, backoff, eviction and log
 points were added. ``make coverage`` was not run again on the current RTL.
-The cover point count is that of the last ``make test``, in which every point
-printed a line when it was reached.
+The cover point count is that of the last ``make test``. The simulator does
+not report cover properties, so the hits of the four points that the
+directed tests ``top_reset_apb_snoop``, ``top_fwd_before_unblock``,
+``top_reset_power_snoop`` and ``top_reset_power_writeback`` reach were read
+from the event signals of ``bd_cover_top`` in runs of those tests.
 
 .. list-table::
    :header-rows: 1
@@ -646,8 +653,7 @@ printed a line when it was reached.
    * - branches (``lcov --summary``)
      - 98.4% (7,865 of 7,993)
    * - cover points reached in ``make test``
-     - 61 of 64, the other 3 listed under `Points not hit`_ with
-       ``c_power_reset_snoop``
+     - 64 of 64
 
 The branch count of lcov is larger than the number of decisions because
 ``verilator_coverage --write-info`` writes each point of a line that holds

@@ -100,11 +100,6 @@ Verification gaps
        Verilator.
      - Coverage therefore builds it once and runs every test from the same
        binary.
-   * - The unit testbenches of the tracker, the core and fabric ports, the
-       RAM wrappers, the reference model and the common proofs keep their
-       own fail and report code.
-     - They stop at the first failure or count errors through ports, so they
-       were not moved onto ``bd_unit_pkg``.
    * - The home's replay rule (rule 8 of ``interface.rst``) leaves copies
        sent before a ClusterReset to the epoch check.
      - The epoch is two bits, so four cache resets within the 1,024-cycle
@@ -124,15 +119,16 @@ Verification gaps
      - The real bank keeps a record's way out of victim choice
        (``trk_locked_ways``). The tracker checker therefore counts a hold
        only until the GrantAck.
-   * - Three cover points are not reached, and one only on one random
-       stream (``doc/coverage.rst``).
-     - No test has a register reset during a tracker snoop, a forward
-       between a fill's Data and its Unblock, or a power-on reset while a
-       write-back waits for its WbAck. ``c_power_reset_snoop`` is reached
-       only by seed 2 of ``top_reset_power``.
+   * - ``c_fwd_before_unblock`` is reached only by copies of forwards that
+       the cluster has already answered (``top_fwd_before_unblock``).
+     - The home handles one transaction per line and opens the next only
+       after the Unblock, so no legal forward can reach the cluster between
+       a fill's Data and its Unblock. The test shows that such a copy is
+       dropped, counted as a replay and not answered, and that the fill
+       completes.
    * - ``make coverage`` was not run on the final RTL.
      - Its line and branch figures in ``doc/coverage.rst`` are from the run
        before the last changes of the remote path, and the cover point count
-       is from ``make test``. Seven points reached only by tests that have
+       is from ``make test``. Ten points reached only by tests that have
        not yet run in a coverage build are listed as accepted unhit there
        until a coverage run confirms them.

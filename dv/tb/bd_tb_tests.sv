@@ -4262,7 +4262,7 @@ module bd_tb_tests
     $display("copies taken between a Data and its Unblock: %0d of %0d", landed, ROUNDS);
     expect_that(landed > 0, "no copy reached the cluster between a Data and its Unblock");
 
-    // either replay syndrome fits a number behind every open one
+    // a number behind the oldest unanswered one may be logged as out of the window or as seen
     expect_only_classes(1 << ERRC_REPLAY);
     pop_log(records, overflow);
     expect_that(records.size() == ROUNDS && overflow == 0, $sformatf(

@@ -1,29 +1,29 @@
-# Every macro of the bank has its pins on its left edge (R0), so each pair
-# is set back to back, R0 then MY, with both pin edges facing out into a
-# channel. The data arrays take a band of 15 columns at the top (row 0) and
-# at the bottom (row 1), with the columns of both rows in line. The tag
-# arrays and the directory regfiles sit on one line across the middle band,
-# where the logic is placed. No orientation is flipped about the x axis,
-# which would put the pins half a track off the M4 grid.
-set die_width 660.0
-set die_height 660.0
-set margin 60.0
+# Every macro of the bank has its pins on its left edge (R0), so macros are
+# set in back-to-back pairs, R0 then MY, with both pin edges facing out into
+# a channel. The data arrays fill the four corners of the die, row 0 at the
+# top and row 1 at the bottom, columns 0 to 7 on the left and 8 to 14 on the
+# right, so that the logic takes a cross through the middle with a straight
+# path to each edge. The tag arrays and the directory regfiles sit on one
+# line across the middle of the cross. No macro is flipped about the x axis,
+# which would put its pins half a track off the M4 grid.
+set die_size 660.0
+set margin_x 40.0
+set margin_y 30.0
 set gap 0.5
 
 set data_width 20.33
 set data_height 166.6
-set data_channel 20.0
-
+set data_channel 12.0
 set tag_width 33.25
 set tag_height 84.0
 set dir_width 8.36
 set dir_height 33.6
+set middle_channel 40.0
 
 proc macro_inst { wanted } {
   set found {}
   foreach inst [[ord::get_db_block] getInsts] {
-    set name [string map {\\ {}} [$inst getName]]
-    if { $name eq $wanted } {
+    if { [string map {\\ {}} [$inst getName]] eq $wanted } {
       lappend found [$inst getName]
     }
   }
@@ -40,46 +40,72 @@ proc place_pair { left right x y width } {
     -orientation MY
 }
 
-# data arrays
+# data arrays, a block of columns in each corner
+set data "u_back.u_data.u_ram.g_tiles.g_row\[%d\].g_col\[%d\].g_m.u_macro"
 set pair_width [expr { 2 * $data_width + $gap }]
-set band_width [expr { 8 * $data_channel + 7 * $pair_width + $data_width }]
-set band_x [expr { ($die_width - $band_width) / 2 }]
-set band_y(0) [expr { $die_height - $margin - $data_height }]
-set band_y(1) $margin
+set right_width [expr { 3 * ($pair_width + $data_channel) + $data_width }]
+set block_x(0) $margin_x
+set block_x(8) [expr { $die_size - $margin_x - $right_width }]
+set block_y(0) [expr { $die_size - $margin_y - $data_height }]
+set block_y(1) $margin_y
 
 foreach row {0 1} {
-  set data "u_back.u_data.u_ram.g_tiles.g_row\[$row\].g_col\[%d\].g_m.u_macro"
-  set x [expr { $band_x + $data_channel }]
-  for { set column 0 } { $column < 14 } { incr column 2 } {
-    place_pair [macro_inst [format $data $column]] \
-      [macro_inst [format $data [expr { $column + 1 }]]] $x $band_y($row) $data_width
-    set x [expr { $x + $pair_width + $data_channel }]
+  foreach { first last } {0 7 8 14} {
+    set x $block_x($first)
+    for { set column $first } { $column <= $last } { incr column 2 } {
+      if { $column == $last } {
+        place_macro -macro_name [macro_inst [format $data $row $column]] \
+          -location [list $x $block_y($row)] -orientation R0
+      } else {
+        place_pair [macro_inst [format $data $row $column]] \
+          [macro_inst [format $data $row [expr { $column + 1 }]]] \
+          $x $block_y($row) $data_width
+      }
+      set x [expr { $x + $pair_width + $data_channel }]
+    }
   }
-  place_macro -macro_name [macro_inst [format $data 14]] \
-    -location [list $x $band_y($row)] -orientation R0
 }
 
-# tag arrays and directory regfiles, in groups of two with equal channels
+# tag arrays and directory regfiles
 set dir "u_front.u_dir.u_ram.g_tiles.g_row\[%d\].g_col\[%d\].g_m.u_macro"
 set tag "u_front.u_tags.u_ram.g_tiles.g_row\[0\].g_col\[%d\].g_m.u_macro"
-set middle_y [expr { $die_height / 2 }]
-set groups [list \
-  [list dir 0] [list dir 1] [list tag 0] [list dir 2] [list dir 3]]
-set groups_width [expr { 4 * (2 * $dir_width + $gap) + 2 * $tag_width + $gap }]
-set middle_channel [expr { ($band_width - $groups_width) / 6 }]
+set dir_pair [expr { 2 * $dir_width + $gap }]
+set tag_pair [expr { 2 * $tag_width + $gap }]
+set line_width [expr { 4 * $dir_pair + $tag_pair + 4 * $middle_channel }]
+set middle_x [expr { ($block_x(0) + $pair_width * 4 + $data_channel * 3 + $block_x(8)) / 2 }]
+set middle_y [expr { $die_size / 2 }]
 
-set x [expr { $band_x + $middle_channel }]
-foreach group $groups {
-  lassign $group kind column
-  if { $kind eq "tag" } {
-    set y [expr { $middle_y - $tag_height / 2 }]
+set x [expr { $middle_x - $line_width / 2 }]
+foreach column {0 1 tag 2 3} {
+  if { $column eq "tag" } {
     place_pair [macro_inst [format $tag 0]] [macro_inst [format $tag 1]] \
-      $x $y $tag_width
-    set x [expr { $x + 2 * $tag_width + $gap + $middle_channel }]
+      $x [expr { $middle_y - $tag_height / 2 }] $tag_width
+    set x [expr { $x + $tag_pair + $middle_channel }]
   } else {
-    set y [expr { $middle_y - $dir_height / 2 }]
     place_pair [macro_inst [format $dir 0 $column]] [macro_inst [format $dir 1 $column]] \
-      $x $y $dir_width
-    set x [expr { $x + 2 * $dir_width + $gap + $middle_channel }]
+      $x [expr { $middle_y - $dir_height / 2 }] $dir_width
+    set x [expr { $x + $dir_pair + $middle_channel }]
   }
+}
+
+# The M4 obstruction of the directory regfile leaves its pin column open, so
+# the router drops vias from M5 onto the pins, and their M4 landing comes
+# within 0.016 um of the regfile's own M4 supply straps, while neighbouring
+# pins share one M5 track. An M5 blockage 0.1 um wide over each pin column
+# leaves only access on M4 from the channel, as the other macros have.
+set block [ord::get_db_block]
+set m5 [[ord::get_db_tech] findLayer M5]
+set strip [ord::microns_to_dbu 0.1]
+foreach inst [$block getInsts] {
+  if { [[$inst getMaster] getName] ne "fakeregfile_128x64" } {
+    continue
+  }
+  set box [$inst getBBox]
+  if { [$inst getOrient] eq "MY" } {
+    set left [expr { [$box xMax] - $strip }]
+  } else {
+    set left [$box xMin]
+  }
+  odb::dbObstruction_create $block $m5 $left [$box yMin] \
+    [expr { $left + $strip }] [$box yMax]
 }

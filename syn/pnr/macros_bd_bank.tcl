@@ -88,24 +88,31 @@ foreach column {0 1 tag 2 3} {
   }
 }
 
-# The M4 obstruction of the directory regfile leaves its pin column open, so
-# the router drops vias from M5 onto the pins, and their M4 landing comes
-# within 0.016 um of the regfile's own M4 supply straps, while neighbouring
-# pins share one M5 track. An M5 blockage 0.1 um wide over each pin column
-# leaves only access on M4 from the channel, as the other macros have.
+# The M4 obstruction of the directory regfile starts 0.1 um inside its pin
+# edge, where its M4 supply straps start at 0.048 um. The router dropped
+# vias from M5 onto the pins and ran M4 into the gaps between the straps,
+# and left over 1,500 faults with the straps and with each other there. M5
+# is blocked over each pin column, and M4 from the straps' ends to the
+# obstruction, which leaves only access on M4 from the channel, as on the
+# other macros.
 set block [ord::get_db_block]
-set m5 [[ord::get_db_tech] findLayer M5]
-set strip [ord::microns_to_dbu 0.1]
+set tech [ord::get_db_tech]
+set edge [ord::microns_to_dbu 0.1]
+set straps [ord::microns_to_dbu 0.048]
 foreach inst [$block getInsts] {
   if { [[$inst getMaster] getName] ne "fakeregfile_128x64" } {
     continue
   }
   set box [$inst getBBox]
-  if { [$inst getOrient] eq "MY" } {
-    set left [expr { [$box xMax] - $strip }]
-  } else {
-    set left [$box xMin]
+  foreach { layer from } [list M5 0 M4 $straps] {
+    if { [$inst getOrient] eq "MY" } {
+      set left [expr { [$box xMax] - $edge }]
+      set right [expr { [$box xMax] - $from }]
+    } else {
+      set left [expr { [$box xMin] + $from }]
+      set right [expr { [$box xMin] + $edge }]
+    }
+    odb::dbObstruction_create $block [$tech findLayer $layer] \
+      $left [$box yMin] $right [$box yMax]
   }
-  odb::dbObstruction_create $block $m5 $left [$box yMin] \
-    [expr { $left + $strip }] [$box yMax]
 }

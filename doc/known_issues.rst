@@ -25,14 +25,12 @@ Targets and tests
        cycle are sent from ``R_SEND`` two cycles later. The rate of 0.501 line
        per cycle still meets the target, because it is taken over the middle
        80% of the reads.
-   * - ``bd_bank`` does not route (``make pnr-bd_bank``).
-     - Four layouts were made, two on the current RTL. Each left router DRC
-       violations on M4 at the pin edges of the directory regfiles, which
-       the macro placer packs close together whatever the halo: 692 in the
-       best layout of the current RTL and 323 in the best before it. Timing
-       is met before detailed routing. Placing the directory regfiles by
-       hand is the next step. The hold miss at BC of the earlier layout is
-       cured by a timing mode for each corner.
+   * - Five wires of ``bd_bank`` end closer to the edge of its die than a
+       block abutting the bank allows (``make pnr-bd_bank``).
+     - The first is on M4 at the pin ``replay.pass[404]`` on the right
+       edge. The router warns of them but counts no DRC violation, because
+       nothing abuts the bank in its own layout. No layout yet places a
+       block against the bank, as neither whole build is laid out.
    * - ``bd_tracker`` is not laid out on the current RTL (``make pnr``).
      - It changed with the GrantAck taken before the fill, and the time left
        did not cover a layout of 290,000 cells.

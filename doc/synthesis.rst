@@ -179,16 +179,23 @@ routing brings.
      - Setting
      - Reason
    * - ``bd_bank``
-     - die of 660 um by 660 um, macros fenced 60 um inside the core
-       (``RTLMP_ARGS``)
-     - a ring for the port buffers and the wires from the pins, clear of
-       the macros' pin edges
+     - die of 660 um by 660 um, macros placed by hand
+       (``syn/pnr/macros_bd_bank.tcl``): the data arrays in the four
+       corners, the tag arrays and directory regfiles on one line across
+       the middle, every macro in a back-to-back pair (R0 and MY)
+     - every macro has its pins on one edge, on M4, so each pin edge faces
+       a channel (12 um between data arrays, 40 um on the middle line), and
+       the logic takes a cross that runs straight from each edge to the
+       other
    * - ``bd_bank``
-     - macro halo of 30 um at the left and right edges and 10 um at the
-       others, in full (``-use_full_halo``)
-     - every macro has its pins on one edge, on M4, between its own M4
-       supply straps, and the router cannot reach the pins of the directory
-       regfiles where another macro or a crowd of wires faces them
+     - rows end 20 um from either side of a macro (``MACRO_ROWS_HALO_X``)
+     - no cell, rail or rail via lies within 20 um of a pin edge
+   * - ``bd_bank``
+     - M5 blocked over the pin column of each directory regfile, and M4
+       from 0.048 um to 0.1 um inside its pin edge
+     - the regfile's M4 obstruction starts 0.1 um inside the pin edge, and
+       the router otherwise lands vias from M5 on the pins and runs M4
+       between the regfile's own supply straps
    * - ``bd_bank``
      - pins by bus on the four edges (``syn/pnr/pins_bd_bank.tcl``), at
        least 0.36 um apart
@@ -200,8 +207,8 @@ routing brings.
        pin (4,767 pins in ``bd_fab_in``)
 
 The bank's pin script is read both after floorplanning
-(``IO_CONSTRAINTS``), so that the macro placer keeps clear of the pin
-edges, and just before pin placement (``PRE_IO_PLACEMENT_TCL``).
+(``IO_CONSTRAINTS``) and just before pin placement
+(``PRE_IO_PLACEMENT_TCL``).
 
 Synthesis results
 -----------------
@@ -400,14 +407,14 @@ every one of these commits, that of the merge of ``main`` at ``33033dd``.
      - Cells
      - Commit
    * - ``bd_bank``
-     - -
-     - -
-     - -
-     - -
-     - -
-     - 692
-     - -
-     - 915d9a1, does not route
+     - +120.3
+     - +73.9
+     - +530.9
+     - +13.5
+     - 0
+     - 0
+     - 80,998
+     - d90ec04
    * - ``bd_tracker``
      - -
      - -
@@ -499,43 +506,66 @@ every one of these commits, that of the merge of ``main`` at ``33033dd``.
      - 1,093
      - ac405e5
 
-``bd_bank`` fails sign-off on the router alone. Four layouts were made, two
-of them on the current RTL, and each left router DRC violations at the pin
-edges of the directory regfiles (``fakeregfile_128x64``), on M4. The macro
-placer packs these eight regfiles close together, some with their pin edges
-facing each other or the wires from the bank's pins, whatever the halo.
+The ``bd_bank`` layout was made at d90ec04, whose RTL also names the bank's
+P2 event valid once (62a4e4e). Every macro of the bank has all its pins on
+its left edge, on M4, between its own M4 supply straps, and the macros are
+placed by hand. The 30 data arrays (``fakeram7_2048x39``) fill the four
+corners, row 0 at the top and row 1 at the bottom, columns 0 to 7 on the
+left and 8 to 14 on the right, in back-to-back pairs with a channel of
+12 um between pairs. The two tag arrays and the eight directory regfiles
+(``fakeregfile_128x64``) sit in pairs on one line across the middle of the
+die, 40 um apart. The logic fills the cross between the corners, through
+which the paths from port to port run straight.
+
+The earlier layouts left their router DRC violations at the pin edges of
+the directory regfiles, whatever the halo or the distance to the next
+macro. The regfile's M4 obstruction starts 0.1 um inside its pin edge,
+while that of the tag and data arrays covers the pins. The router
+therefore landed vias from M5 on the regfile pins, whose M4 came within
+0.016 um of the supply straps, and shared one M5 track between
+neighbouring pins. A routing blockage on M5 over each pin column, and on M4
+from the straps' ends to the obstruction, leaves only access on M4 from the
+channel, and the layout routes with no violation.
 
 .. list-table:: Layouts of ``bd_bank``
    :header-rows: 1
 
-   * - RTL
-     - Halo at the pin edges
-     - Fence
+   * - Macros
      - Router DRC violations
-   * - before the merge
-     - 10 um
-     - 30 um
+     - Worst setup slack at WC (ps)
+   * - placed by the macro placer, halo of 10 um at the pin edges, fenced
+       30 um inside the core
      - 1,693 (placement density 0.6), 1,701 (0.35)
-   * - before the merge
-     - 20 um
-     - 30 um
+     - -
+   * - placed by the macro placer, halo of 20 um, fenced 30 um inside the
+       core
      - 323
-   * - current
-     - 30 um
-     - 30 um
+     - -
+   * - placed by the macro placer, halo of 30 um, fenced 30 um inside the
+       core
      - 1,529
-   * - current
-     - 30 um
-     - 60 um
+     - -
+   * - placed by the macro placer, halo of 30 um, fenced 60 um inside the
+       core
      - 692
+     - +56.1 before detailed routing
+   * - by hand, the data arrays in a band of 15 at the top and at the
+       bottom, the regfiles unblocked (d5cb9ce)
+     - 1,542, every one within 3 um of a directory regfile
+     - -261.2 before detailed routing
+   * - by hand in the corners, the regfile pin columns blocked (d90ec04)
+     - 0
+     - +120.3
 
-Before detailed routing the last layout meets setup with +56.1 ps and hold
-with +21.0 ps over both corners (global routes, ``5_1_grt.log``). It took
-930 hold buffers after the clock tree, where the layouts in one mode took
-13,415. With a timing mode for each corner, the hold miss at BC of the
-earlier layout (-22.8 ps on five outputs) is gone from every unit that
-routes. Placing the directory regfiles by hand (``MACRO_PLACEMENT_TCL``) in
-a row with every pin edge facing open rows is the next step.
+Every figure comes from ``make pnr-bd_bank``, and a slack before detailed
+routing is that of the repair after global routing (``5_1_grt.log``). The
+first two layouts were made before the merge of ``main``. In the
+layout with bands of data arrays, the paths from the pass inputs on the
+top edge to the ready outputs on the bottom edge crossed both bands, where
+no buffer can be placed, and missed setup at ten output ports. Its final
+report stopped at extraction, which refuses a layout with shorts, so it
+has no figures after routing. The signed-off layout took 258 hold buffers
+after the clock tree and 7,688 after global routing.
 
 Equivalence
 -----------

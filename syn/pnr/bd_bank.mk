@@ -5,7 +5,7 @@
 # instead, in back-to-back pairs with every pin edge facing a channel, the
 # data arrays in the corners and the logic in a cross between them, which
 # the port to port paths cross in a straight line. The same script blocks M5
-# and M4 over the pin columns of the directory regfiles.
+# and M4 at the pin edges of the directory regfiles.
 export MACRO_PLACEMENT_TCL = $(PNR_CONFIG_DIR)/macros_bd_bank.tcl
 
 # Rows stop 20 um short of either side of a macro. The 12 um channels of the

@@ -1,11 +1,7 @@
-# Every macro of the bank has its pins on its left edge (R0), so macros are
-# set in back-to-back pairs, R0 then MY, with both pin edges facing out into
-# a channel. The data arrays fill the four corners of the die, row 0 at the
-# top and row 1 at the bottom, columns 0 to 7 on the left and 8 to 14 on the
-# right, so that the logic takes a cross through the middle with a straight
-# path to each edge. The tag arrays and the directory regfiles sit on one
-# line across the middle of the cross. No macro is flipped about the x axis,
-# which would put its pins half a track off the M4 grid.
+# Every macro has its pins on its left edge, so macros go in back-to-back
+# pairs, R0 then MY, with each pin edge facing a channel. No macro is
+# flipped about the x axis, which would put its pins half a track off the M4
+# grid.
 set die_size 660.0
 set margin_x 40.0
 set margin_y 30.0
@@ -40,7 +36,7 @@ proc place_pair { left right x y width } {
     -orientation MY
 }
 
-# data arrays, a block of columns in each corner
+# data arrays in the four corners, leaving a cross for the logic
 set data "u_back.u_data.u_ram.g_tiles.g_row\[%d\].g_col\[%d\].g_m.u_macro"
 set pair_width [expr { 2 * $data_width + $gap }]
 set right_width [expr { 3 * ($pair_width + $data_channel) + $data_width }]
@@ -66,7 +62,7 @@ foreach row {0 1} {
   }
 }
 
-# tag arrays and directory regfiles
+# tag arrays and directory regfiles on one line across the middle
 set dir "u_front.u_dir.u_ram.g_tiles.g_row\[%d\].g_col\[%d\].g_m.u_macro"
 set tag "u_front.u_tags.u_ram.g_tiles.g_row\[0\].g_col\[%d\].g_m.u_macro"
 set dir_pair [expr { 2 * $dir_width + $gap }]
@@ -89,12 +85,10 @@ foreach column {0 1 tag 2 3} {
 }
 
 # The M4 obstruction of the directory regfile starts 0.1 um inside its pin
-# edge, where its M4 supply straps start at 0.048 um. The router dropped
-# vias from M5 onto the pins and ran M4 into the gaps between the straps,
-# and left over 1,500 faults with the straps and with each other there. M5
-# is blocked over each pin column, and M4 from the straps' ends to the
-# obstruction, which leaves only access on M4 from the channel, as on the
-# other macros.
+# edge, and the router landed vias from M5 on its pins and ran M4 between
+# its supply straps, which start at 0.048 um. Blocking M5 over each pin
+# column, and M4 from the straps' ends, leaves access on M4 from the channel
+# alone, as on the other macros.
 set block [ord::get_db_block]
 set tech [ord::get_db_tech]
 set edge [ord::microns_to_dbu 0.1]

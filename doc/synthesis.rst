@@ -585,7 +585,7 @@ with one AND gate changed to an OR gate was found not equivalent.
      - Routed (``make equiv-routed``)
    * - ``bd_bank``
      - equal
-     - not run, the unit does not route
+     - equal
    * - ``bd_tracker``
      - no answer, stopped
      - not run
@@ -684,8 +684,7 @@ far past the size the flow takes whole. ``bd_tracker`` was not laid out on
 the current RTL within the time given, so it has no routed netlist to check.
 ``bd_core_ingress`` was laid out once on the current RTL and fails setup at
 WC by 651.8 ps and hold by 2.7 ps at WC and 4.0 ps at BC, so its routed
-netlist is not checked either. The routed netlist of ``bd_bank``
-is not checked, because the unit does not route. The check of the
-synthesized ``bd_tracker`` gave no answer in 46 minutes on one thread before
-the merge, nor in 15 minutes on the current RTL, and was stopped. Hold is
+netlist is not checked either. The check of the synthesized ``bd_tracker``
+gave no answer in 46 minutes on one thread before the merge, nor in 15
+minutes on the current RTL, and was stopped. Hold is
 not timed in synthesis.

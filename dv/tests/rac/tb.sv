@@ -724,11 +724,11 @@ module tb;
       end
     end
 
-    // bank: the fill pass, then its installation, judged once late merges are seen
-    if (t.late_merge > 0) begin
-      while (evq[b].size() > 0) @(posedge clk);
-      wait_cycles(3);
-    end
+    // bank: the fill pass, then its installation
+    // A merge still in the bank's queue can land after the answer and be refused,
+    // so the pass is judged only once the queue has drained.
+    while (evq[b].size() > 0) @(posedge clk);
+    wait_cycles(3);
     t0 = cyc;
     while (!(fill_seen[t.r].size() > 0 || cyc > t0 + 20000)) @(posedge clk);
     if (fill_seen[t.r].size() == 0) begin

@@ -381,7 +381,10 @@ module bd_rac_fill
     b_pass.data = buf_data;
   end
 
-  assign b_fill_fire = b_valid_q && b_owner_q && !reg_valid_q[b_bank] && fill_ready[b_bank];
+  // The owner leaves stage B whenever its bank's fill register is free, and the
+  // pass waits there if P0 does not take it. Waiting on P0 here would put the
+  // bank's arbitration (and rst_n) in front of the core's beat 0.
+  assign b_fill_fire = b_valid_q && b_owner_q && !reg_valid_q[b_bank];
   assign b_write = b_fill_fire || (b_valid_q && !b_owner_q);
   assign fin.fill_fire = b_fill_fire;
   assign fin.fill_hot = b_hot_q;
@@ -426,24 +429,29 @@ module bd_rac_fill
   assign rsp.wr_slot  = go ? early_slot_q : b_slot_q;
   assign rsp.wr_line  = go ? d_line : b_line;
 
-  // fill passes: the direct offer, then a bank's fill register, then stage B
+  // fill passes: the direct path or stage B, else the bank's fill register
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_fill
-    logic direct_here;
-    logic engine_here;
+    logic  direct_here;
+    logic  engine_here;
+    logic  offer_here;
+    pass_t offer_pass;
 
-    assign direct_here   = go && (d_bank == bank_t'(b));
-    assign engine_here   = b_valid_q && b_owner_q && (b_bank == bank_t'(b));
-    assign fill[b].valid = direct_here || reg_valid_q[b] || engine_here;
-    assign fill[b].pass  = direct_here ? d_pass : reg_valid_q[b] ? reg_pass_q[b] : b_pass;
+    assign direct_here = go && (d_bank == bank_t'(b));
+    assign engine_here = b_fill_fire && (b_bank == bank_t'(b));
+    assign offer_here = direct_here || engine_here;
+    assign offer_pass = direct_here ? d_pass : b_pass;
+
+    assign fill[b].valid = offer_here || reg_valid_q[b];
+    assign fill[b].pass = offer_here ? offer_pass : reg_pass_q[b];
 
     always_ff @(posedge clk) begin
       if (!rst_n) reg_valid_q[b] <= 1'b0;
-      else if (direct_here && !fill_ready[b]) reg_valid_q[b] <= 1'b1;
+      else if (offer_here && !fill_ready[b]) reg_valid_q[b] <= 1'b1;
       else if (fill_ready[b]) reg_valid_q[b] <= 1'b0;
     end
 
     always_ff @(posedge clk) begin
-      if (direct_here) reg_pass_q[b] <= d_pass;
+      if (offer_here) reg_pass_q[b] <= offer_pass;
     end
   end
 

@@ -510,9 +510,12 @@ bank.
 Otherwise the answer is written into line buffer r with its poison bit, and
 the fill engine takes it. Stage A takes an owner only once its victim is out,
 then reserves a response line for the owner and reads the buffer. Stage B
-writes the owner's response and offers ``PASS_FILL`` in the same cycle, and
-writes only when the bank takes the pass, so the fill enters P0 no later than
-the owner's first beat. A GrantX always takes the engine, without a buffer
+writes the owner's response and offers ``PASS_FILL`` in the same cycle, as
+soon as the fill register of the line's bank is empty, and the pass is loaded
+into that register if P0 does not take it. Stage B does not wait for P0,
+because the owner's beat 0 can leave in the write cycle and the bank's
+arbitration (which ``rst_n`` closes) would then lie on a path from an input
+port to an output port. A GrantX always takes the engine, without a buffer
 read. Stage A does not try in a cycle in which a Data answer is on the DAT
 port, and a slot asked for in that cycle is given back in the next if the
 answer does not take the direct path. A Data answer to an Upg (the Upg lost its race at the
@@ -863,7 +866,7 @@ These cases cost a read more cycles. They are limits of the implementation.
        entry waits to send
    * - a Data answer that finds its bank's fill register loaded (the fourth of
        four answers to one bank in consecutive cycles)
-     - 3 cycles (fill engine)
+     - at least 2 cycles (fill engine)
    * - the owner's core has a line waiting in its response buffer
      - 1 cycle or more (beat 0 from the buffer)
    * - the fill's bank closes P0 in the Data's cycle
@@ -887,9 +890,9 @@ of the reads. The block's cycles are means over every read of the run.
      - GrantAck to request
    * - ``top_remote_bw``
      - 1
-     - 0.501
-     - 5.30
-     - 1.12
+     - 0.502
+     - 5.25
+     - 1.13
      - 0.00
    * - ``top_remote_bw``
      - 2
@@ -905,9 +908,9 @@ of the reads. The block's cycles are means over every read of the run.
      - 0.00
    * - ``top_remote_bw_reorder``
      - 1
-     - 0.488
-     - 7.74
-     - 1.41
+     - 0.490
+     - 7.60
+     - 1.31
      - 0.00
    * - ``top_remote_latency``
      - 1
@@ -923,7 +926,7 @@ once at the start and the REQ port takes one GetS a cycle, which adds about
 0.4 cycle to the mean. The stream sends the same request of all eight cores
 to one set of one bank, so those passes are held in P1 four cycles apart. A
 miss decided in the same cycle as another, or while another waits to send,
-is sent from ``R_SEND``. On seed 1 the three columns add up to 6.42, more
+is sent from ``R_SEND``. On seed 1 the three columns add up to 6.38, more
 than the 6 cycles left by the round trip, while the rate meets 0.5.
 
 The write-back buffer frees an entry only at its WbAck, about one fabric round

@@ -15,14 +15,14 @@ Targets and tests
 
    * - Item
      - Reason
-   * - The block cycles of a streamed remote read add up to 6.42 on seed 1 of
+   * - The block cycles of a streamed remote read add up to 6.38 on seed 1 of
        ``top_remote_bw`` against the 6 that the round trip leaves (5.85 and
        5.83 on seeds 2 and 3).
      - The means include the start of the run, when all 64 IDs ask at once
        and the REQ port sends one GetS a cycle (about 0.4 cycle). The stream
        sends the same request of all eight cores to one set of one bank, and
        those passes are held in P1 four cycles apart. Misses that meet in one
-       cycle are sent from ``R_SEND`` two cycles later. The rate of 0.501 line
+       cycle are sent from ``R_SEND`` two cycles later. The rate of 0.502 line
        per cycle still meets the target, because it is taken over the middle
        80% of the reads.
    * - ``bd_bank`` does not route (``make pnr-bd_bank``).

@@ -704,3 +704,7 @@ Left out
   the fabric-in register and offers it to P0 from the next cycle. The design
   now offers ``PASS_FILL`` to P0 in that same cycle and closes P0 in the
   fill's P2 cycle for its tag write, and the model does not follow this.
+* The remote fill model's stage B writes the owner's response only in a cycle
+  in which P0 takes its fill pass. The design's stage B writes it whenever the
+  bank's fill register is empty and loads the pass into that register if P0
+  does not take it, as the direct path does.

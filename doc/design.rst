@@ -938,22 +938,24 @@ specification, not of the implementation.
 Timing
 ------
 
-``make synth`` synthesizes the full build at 384 MHz at the slow corner, and
-``synthesis.rst`` lists its figures and paths. The worst paths of the full
-build are these, by the synthesis estimate of the layout:
+``make synth`` synthesizes both builds at 384 MHz at the slow corner, and
+``synthesis.rst`` lists their figures and paths. The worst paths of the full
+build are these, by the synthesis estimate of the layout
+(``make synth-full``):
 
 .. list-table::
    :header-rows: 1
 
    * - Path
      - Slack
-   * - a bank's registered event to the REQ port (the RAC's miss offer and
-       the fabric-out CRC)
-     - +31 ps
-   * - fabric RSP input to the fabric-in syndrome register (CRC and checks)
-     - +42 ps
-   * - ``rst_n`` to a tracker entry's state
-     - +53 ps
+   * - a release engine of the tracker to the line address it loads
+     - +52 ps
+   * - ``rst_n`` to a bank's P1 directory register
+     - +88 ps
+   * - ``rst_n`` to ``core_rsp_valid``
+     - +97 ps
 
-The CRC networks meet only because synthesis rebuilds them as balanced parity
-trees. This is listed in ``known_issues.rst`` with its RTL fix.
+A data line that the RAC writes can have its beat 0 on the core port in the
+same cycle, so the RAC decides that write from registers only. The direct
+path and stage B of the fill engine never wait for P0 in the write cycle (see
+`Answers`_), which keeps the bank's arbitration and ``rst_n`` off the output.

@@ -40,17 +40,11 @@ Targets and tests
      - One layout on the current RTL routes with no DRC violation but misses
        setup at WC by 651.8 ps and hold by 2.7 ps at WC and 4.0 ps at BC.
        Its synthesis meets by 13 ps, so the layout loses the margin, and the
-       paths have not been analysed.
-   * - The reduced build misses 384 MHz by 44 ps (``make synth-reduced``).
-     - The path runs from ``rst_n`` to ``core_rsp_valid`` (depth 23), through
-       the RAC's write of a data line whose first beat goes to the port in
-       the same cycle. A port-to-port path has only the 1,042 ps that the
-       port budgets leave. The full build meets by 19 ps. Registering the
-       bypass decision, or the rst_n gating, is the RTL fix. A layout of ``bd_core_ingress`` on the earlier RTL, in
-       one timing mode for both corners, was stopped after its clock tree
-       took 30,622 hold buffers.
+       paths have not been analysed. A layout of ``bd_core_ingress`` on the
+       earlier RTL, in one timing mode for both corners, was stopped after its
+       clock tree took 30,622 hold buffers.
    * - Neither whole build is laid out.
-     - At 878,453 and 827,043 cells each is far past the size the flow
+     - At 878,302 and 829,065 cells each is far past the size the flow
        takes whole, so layout runs unit by unit.
    * - Equivalence of ``bd_tracker`` is not proved (``make equiv``).
      - The check of its 268,206 cells gave no answer in 46 minutes on one

@@ -221,16 +221,16 @@ from ``make synth-unit UNIT=...`` for the units.
      - Slack (ps)
      - Target
    * - full, 1 MiB
-     - 878,453
-     - 125,420
+     - 878,302
+     - 125,451
      - 192
-     - +19
+     - +52
      - ``make synth-full``
    * - reduced, 256 KiB
-     - 827,043
-     - 114,158
+     - 829,065
+     - 114,217
      - 104
-     - -44
+     - +54
      - ``make synth-reduced``
    * - ``bd_bank``
      - 44,683
@@ -245,10 +245,10 @@ from ``make synth-unit UNIT=...`` for the units.
      - +25
      - ``make synth-unit UNIT=bd_tracker``
    * - ``bd_rac``
-     - 93,676
-     - 13,575
+     - 92,085
+     - 13,604
      - 9
-     - +12
+     - +23
      - ``make synth-unit UNIT=bd_rac``
    * - ``bd_fwd``
      - 44,288
@@ -324,18 +324,21 @@ from ``make synth-unit UNIT=...`` for the units.
      - 3
      - write-back buffer
 
-Paths that miss 384 MHz
------------------------
+Worst paths
+-----------
 
-The reduced build misses 384 MHz by 44 ps, from ``rst_n`` to
-``core_rsp_valid`` (depth 23), since the first beat of a RAC line goes to
-the core port in the cycle the RAC writes it. That path runs from an input
-port to an output port and so has only the 1,042 ps that the two port
-budgets leave. The full build and every unit meet. Before the merge of
-the tracker, RAC and bank changes the full and reduced builds missed by
-283 ps and 243 ps, from ``rst_n`` to the RAC's entry states (depth 57 and 56), and
-the tracker alone by 267 ps, from ``lookup[0].addr`` to
-``lookup[0].trk_mergeable`` (depth 24). The current RTL clears all three.
+Both builds and every unit meet 384 MHz. The reduced build missed by 44 ps,
+from ``rst_n`` to ``core_rsp_valid`` (depth 23), while stage B of the RAC's
+fill engine waited for the bank's P0 to take its fill pass. The first beat of
+the owner's line goes to the core port in the cycle the RAC writes it, so the
+bank's arbitration, which ``rst_n`` closes, lay on a path from an input port
+to an output port with only the 1,042 ps that the two port budgets leave.
+Stage B writes whenever the bank's fill register is empty, and ``rst_n``
+reaches ``core_rsp_valid`` only through the output gate (depth 6). Before
+the merge of the tracker, RAC and bank changes the full and reduced builds
+missed by 283 ps and 243 ps, from ``rst_n`` to the RAC's entry states (depth
+57 and 56), and the tracker alone by 267 ps, from ``lookup[0].addr`` to
+``lookup[0].trk_mergeable`` (depth 24).
 
 .. list-table:: Worst paths of the current RTL
    :header-rows: 1
@@ -346,37 +349,41 @@ the tracker alone by 267 ps, from ``lookup[0].addr`` to
      - Slack (ps)
      - Depth
    * - full
-     - ``rst_n``
-     - ``core_rsp_valid[1]``
-     - +19
-     - 25
+     - ``u_tracker.g_release[3].u_release.b_valid_q``
+     - ``u_tracker.g_release[3].u_release.b_addr_q[11]``
+     - +52
+     - 56
    * - full
      - ``rst_n``
-     - ``g_bank[3].u_bank.u_front.p1_dir_ram_q``
-     - +42
-     - 33
+     - ``g_bank[2].u_bank.u_front.p1_dir_ram_q``
+     - +88
+     - 29
    * - full
-     - ``u_tracker.g_entry[4].u_entry.q[163]``
-     - ``g_bank[1].u_bank.u_front.pipe.p2_victim_addr[20]``
-     - +51
-     - 46
+     - ``rst_n``
+     - ``core_rsp_valid[6]``
+     - +97
+     - 6
    * - reduced
-     - ``rst_n``
-     - ``core_rsp_valid[0]``
-     - -44
-     - 23
+     - ``u_tracker.g_release[0].u_release.b_victim_q``
+     - ``u_tracker.g_release[0].u_release.b_addr_q[6]``
+     - +54
+     - 58
+   * - reduced
+     - ``g_bank[3].u_bank.u_back.evt.evt[139]``
+     - ``core_rsp_valid[2]``
+     - +131
+     - 20
    * - ``bd_tracker``
      - ``lookup[1].addr[30]``
      - ``lookup[1].trk_owner[0]``
      - +25
      - 15
 
-The first path of each build runs from the reset input through the RAC's
-write of a data line to the core port, because that line's first beat goes
-out in the cycle it is written. Depth
-counts the cells between the launching register or port and the end. The tracker alone has only the 40% of the cycle that the port
-budgets leave for its lock lookup, which is also its budget in a layout
-unit by unit.
+The first path of each build runs through a release engine of the
+tracker, from its registered state to the line address it loads. Depth counts
+the cells between the launching register or port and the end. The tracker
+alone has only the 40% of the cycle that the port budgets leave for its lock
+lookup, which is also its budget in a layout unit by unit.
 
 Layout results
 --------------
@@ -649,7 +656,7 @@ reset run watches only the outputs of the reset that it asserts, and with
 Not run
 -------
 
-Neither whole build has been laid out: at 878,453 and 827,043 cells each is
+Neither whole build has been laid out: at 878,302 and 829,065 cells each is
 far past the size the flow takes whole. ``bd_tracker`` was not laid out on
 the current RTL within the time given, so it has no routed netlist to check.
 ``bd_core_ingress`` was laid out once on the current RTL and fails setup at

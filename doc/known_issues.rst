@@ -15,14 +15,14 @@ Targets and tests
 
    * - Item
      - Reason
-   * - The block cycles of a streamed remote read add up to 6.42 on seed 1 of
+   * - The block cycles of a streamed remote read add up to 6.38 on seed 1 of
        ``top_remote_bw`` against the 6 that the round trip leaves (5.85 and
        5.83 on seeds 2 and 3).
      - The means include the start of the run, when all 64 IDs ask at once
        and the REQ port sends one GetS a cycle (about 0.4 cycle). The stream
        sends the same request of all eight cores to one set of one bank, and
        those passes are held in P1 four cycles apart. Misses that meet in one
-       cycle are sent from ``R_SEND`` two cycles later. The rate of 0.501 line
+       cycle are sent from ``R_SEND`` two cycles later. The rate of 0.502 line
        per cycle still meets the target, because it is taken over the middle
        80% of the reads.
    * - Five wires of ``bd_bank`` end closer to the edge of its die than a
@@ -38,17 +38,11 @@ Targets and tests
      - One layout on the current RTL routes with no DRC violation but misses
        setup at WC by 651.8 ps and hold by 2.7 ps at WC and 4.0 ps at BC.
        Its synthesis meets by 13 ps, so the layout loses the margin, and the
-       paths have not been analysed.
-   * - The reduced build misses 384 MHz by 44 ps (``make synth-reduced``).
-     - The path runs from ``rst_n`` to ``core_rsp_valid`` (depth 23), through
-       the RAC's write of a data line whose first beat goes to the port in
-       the same cycle. A port-to-port path has only the 1,042 ps that the
-       port budgets leave. The full build meets by 19 ps. Registering the
-       bypass decision, or the rst_n gating, is the RTL fix. A layout of ``bd_core_ingress`` on the earlier RTL, in
-       one timing mode for both corners, was stopped after its clock tree
-       took 30,622 hold buffers.
+       paths have not been analysed. A layout of ``bd_core_ingress`` on the
+       earlier RTL, in one timing mode for both corners, was stopped after its
+       clock tree took 30,622 hold buffers.
    * - Neither whole build is laid out.
-     - At 878,453 and 827,043 cells each is far past the size the flow
+     - At 878,302 and 829,065 cells each is far past the size the flow
        takes whole, so layout runs unit by unit.
    * - Equivalence of ``bd_tracker`` is not proved (``make equiv``).
      - The check of its 268,206 cells gave no answer in 46 minutes on one

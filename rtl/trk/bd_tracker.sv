@@ -31,6 +31,13 @@ module bd_tracker
   logic [NUM_FWD-1:0] fwd_handoff_bank[NUM_BANKS];
   logic [NUM_SLOTS-1:0] insert[NUM_BANKS];
   logic [NUM_SLOTS-1:0] older[NUM_SLOTS];
+  line_above_t release_line[NUM_BANKS];
+  logic [NUM_TRK-1:0] main_match[NUM_BANKS];
+  logic [NUM_TRK-1:0] record_match[NUM_BANKS];
+  logic [NUM_TRK-1:0] victim_match[NUM_BANKS];
+  logic [NUM_BANKS-1:0] merge_closed;
+  logic [NUM_TRK-1:0] evt_entry[NUM_BANKS];
+  logic [NUM_BANKS-1:0] fill;
 
   // forward waiters
   logic [NUM_FWD-1:0] fwd_waiting_q;
@@ -112,9 +119,27 @@ module bd_tracker
 
     bank_t home;
     bank_t record_bank;
+    bank_t victim_bank;
+    logic  main_same;
+    logic  record_same;
+    logic  victim_same;
 
     assign home = entries[e].bank;
     assign record_bank = addr_bank(entries[e].rel_addr);
+    assign victim_bank = addr_bank(entries[e].victim_addr);
+
+    // Each release engine names only lines of its own bank, so every line that an
+    // entry keeps is compared once, with the line of the engine of its bank. Lines of
+    // one bank that agree above the bank bits agree in them too.
+    assign main_same = entries[e].addr[LINE_ADDR_W-1:BANK_W] == release_line[home];
+    assign record_same = entries[e].rel_addr[LINE_ADDR_W-1:BANK_W] == release_line[record_bank];
+    assign victim_same = entries[e].victim_addr[LINE_ADDR_W-1:BANK_W] == release_line[victim_bank];
+
+    for (genvar b = 0; b < NUM_BANKS; b++) begin : g_match
+      assign main_match[b][e]   = main_same && (home == bank_t'(b));
+      assign record_match[b][e] = record_same && (record_bank == bank_t'(b));
+      assign victim_match[b][e] = victim_same && (victim_bank == bank_t'(b));
+    end
 
     always_comb begin
       ctl[e] = '0;
@@ -126,16 +151,15 @@ module bd_tracker
 
       // Every event for an entry comes from the bank of its line, as do the fill of
       // the entry it merged on, its victim and its wake-up, so one bank is selected.
-      ctl[e].evt_hit = evt_valid[home] && evt_data[home].trk == trk_idx_t'(e) &&
-          evt_data[home].kind inside {EVT_GRANT, EVT_WAIT, EVT_MERGE, EVT_SNOOP, EVT_MISS,
-                                      EVT_EVICT_DONE, EVT_FILL_DONE, EVT_RETRY};
+      // The entry reads the event only when the event names it.
+      ctl[e].evt_hit = evt_entry[home][e];
       ctl[e].evt = evt_data[home];
+      ctl[e].evt.trk = trk_idx_t'(e);
       ctl[e].wait_take = arrival_take[home];
       ctl[e].wbb_take = wbb_take[home];
-      ctl[e].merge_closed = (wake.rac_merge_closed & (NUM_RAC'(1) << evt_data[home].owner)) != '0;
-      ctl[e].fill_merged = evt_valid[home] && evt_data[home].kind == EVT_FILL_DONE &&
-          entries[e].state == TRK_MERGED && entries[e].merge_owner == evt_data[home].trk &&
-          entries[e].addr == evt_data[home].addr;
+      ctl[e].merge_closed = merge_closed[home];
+      ctl[e].fill_merged = fill[home] && entries[e].state == TRK_MERGED &&
+          entries[e].merge_owner == evt_data[home].trk && entries[e].addr == evt_data[home].addr;
       ctl[e].fill_way = evt_data[home].way;
       ctl[e].handoff = handoff_bank[home][e];
       ctl[e].release_victim_done = victim_done_bank[home][e];
@@ -150,8 +174,7 @@ module bd_tracker
           trk_idx_t'(e);
 
       // the fill that a release record waits for is on the bank of the record's line
-      ctl[e].rel_fill_done = evt_valid[record_bank] &&
-          evt_data[record_bank].kind == EVT_FILL_DONE &&
+      ctl[e].rel_fill_done = fill[record_bank] &&
           trk_idx_t'(evt_data[record_bank].rac) == entries[e].rel_fill_rac &&
           evt_data[record_bank].addr == entries[e].rel_addr;
       ctl[e].rel_fill_way = evt_data[record_bank].way;
@@ -193,14 +216,29 @@ module bd_tracker
         .fwd_all(fwd_all_q),
         .older(older),
         .rac_filling(wake.rac_filling),
+        .main_match(main_match[b]),
+        .record_match(record_match[b]),
+        .victim_match(victim_match[b]),
         .evt_valid(evt_valid[b]),
         .evt(evt_data[b]),
+        .line(release_line[b]),
         .main_done(main_done_bank[b]),
         .victim_done(victim_done_bank[b]),
         .handoff(handoff_bank[b]),
         .fwd_handoff(fwd_handoff_bank[b]),
         .arrival_take(arrival_take[b])
     );
+
+    assign merge_closed[b] = wake.rac_merge_closed[evt_data[b].owner];
+    assign fill[b] = evt_valid[b] && (evt_data[b].kind == EVT_FILL_DONE);
+
+    always_comb begin
+      for (int e = 0; e < NUM_TRK; e++) begin
+        evt_entry[b][e] = evt_valid[b] && (evt_data[b].trk == trk_idx_t'(e)) &&
+            (evt_data[b].kind inside {EVT_GRANT, EVT_WAIT, EVT_MERGE, EVT_SNOOP, EVT_MISS,
+                                      EVT_EVICT_DONE, EVT_FILL_DONE, EVT_RETRY});
+      end
+    end
 
     // a buffer wait decided just before its entry retired replays at once
     always_comb begin

@@ -151,6 +151,13 @@ module bd_tracker_chk
         entries[evt_data[b].trk].bank == bank_t'(b) ||
         (evt_data[b].kind == EVT_FILL_DONE && entries[evt_data[b].trk].rel_fill_wait &&
          entries[evt_data[b].trk].rel_addr == evt_data[b].addr));
+    // the release engines compare each line only with the engine of its bank
+    a_release_line_bank :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        evt_valid[b] && evt_data[b].kind inside {EVT_FWD_RESULT, EVT_MISS} |->
+        addr_bank(
+        evt_data[b].addr
+    ) == bank_t'(b));
   end
 
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
@@ -289,6 +296,12 @@ module bd_tracker_chk
         (ctl[e].grant_ack && entries[e].state inside {TRK_GRANTED, TRK_MISS, TRK_MERGED}) ||
         (ctl[e].evt_hit && ctl[e].evt.kind == EVT_WAIT && entries[e].state == TRK_SNP_DONE) |->
         !entries[e].release_main);
+    a_victim_bank :
+    assert property (@(posedge clk) disable iff (!rst_n) holds_victim(
+        entries[e].vstate, entries[e].release_victim
+    ) |-> addr_bank(
+        entries[e].victim_addr
+    ) == entries[e].bank);
     a_idle_alone :
     assert property (@(posedge clk) disable iff (!rst_n)
         entries[e].state == TRK_IDLE |-> entries[e].vstate == VIC_NONE && !entries[e].reserved);

@@ -32,6 +32,9 @@ package bd_trk_pkg;
     VIC_RETRY = 3'd5
   } vic_state_e;
 
+  // line address bits above the bank bits
+  typedef logic [LINE_ADDR_W-1:BANK_W] line_above_t;
+
   typedef struct packed {
     trk_state_e state;
     vic_state_e vstate;

@@ -15,11 +15,15 @@ module bd_trk_release
     input logic [NUM_FWD-1:0] fwd_all,
     input logic [NUM_SLOTS-1:0] older[NUM_SLOTS],
     input logic [NUM_RAC-1:0] rac_filling,
+    input logic [NUM_TRK-1:0] main_match,
+    input logic [NUM_TRK-1:0] record_match,
+    input logic [NUM_TRK-1:0] victim_match,
     input logic evt_valid,
     // verilator lint_off UNUSEDSIGNAL
     // only the fields that name a forward result or a wait are read here
     input bank_evt_t evt,
     // verilator lint_on UNUSEDSIGNAL
+    output line_above_t line,
     output logic [NUM_TRK-1:0] main_done,
     output logic [NUM_TRK-1:0] victim_done,
     output logic [NUM_TRK-1:0] handoff,
@@ -111,7 +115,6 @@ module bd_trk_release
   end
 
   // stage B: what still holds the line, and who waits for it
-  logic [NUM_TRK-1:0] eq_main;
   logic [NUM_TRK-1:0] main_held;
   logic [NUM_TRK-1:0] record_held;
   logic [NUM_TRK-1:0] victim_held;
@@ -135,18 +138,17 @@ module bd_trk_release
 
   always_comb begin
     for (int e = 0; e < NUM_TRK; e++) begin
-      eq_main[e] = entries[e].addr == b_addr_q;
-      main_held[e] = holds_line(entries[e].state) && eq_main[e];
-      record_held[e] = entries[e].release_main && entries[e].rel_addr == b_addr_q &&
+      main_held[e] = holds_line(entries[e].state) && main_match[e];
+      record_held[e] = entries[e].release_main && record_match[e] &&
           !(b_main_q && b_index_q == trk_idx_t'(e));
       victim_held[e] = holds_victim(entries[e].vstate, entries[e].release_victim) &&
-          entries[e].victim_addr == b_addr_q && !(b_victim_q && b_index_q == trk_idx_t'(e));
+          victim_match[e] && !(b_victim_q && b_index_q == trk_idx_t'(e));
       still_held[e] = main_held[e] || record_held[e] || victim_held[e];
       // a miss whose answer has not come holds the line in a remote phase
       held_local[e] = record_held[e] || victim_held[e] ||
           (main_held[e] && !((entries[e].state == TRK_MISS) && !rac_filling[e]));
-      reserved[e] = entries[e].reserved && eq_main[e];
-      waiting[e] = (entries[e].state == TRK_WAIT_LINE) && eq_main[e];
+      reserved[e] = entries[e].reserved && main_match[e];
+      waiting[e] = (entries[e].state == TRK_WAIT_LINE) && main_match[e];
     end
     for (int f = 0; f < NUM_FWD; f++) fwd_match[f] = fwd_waiting[f] && fwd_addr[f] == b_addr_q;
   end
@@ -191,6 +193,7 @@ module bd_trk_release
   assign handoff = (act && !fwd_go) ? oldest : '0;
   assign fwd_handoff = ((b_valid_q && b_remote_q) || only_remote) ? fwd_match :
       (act && fwd_go) ? fwd_oldest : '0;
+  assign line = b_addr_q[LINE_ADDR_W-1:BANK_W];
   assign main_done = (b_valid_q && b_main_q) ? (NUM_TRK'(1) << b_index_q) : '0;
   assign victim_done = (b_valid_q && b_victim_q) ? (NUM_TRK'(1) << b_index_q) : '0;
 

@@ -405,6 +405,17 @@ entry's address matches, so a new request on a freed entry never takes the
 previous fill's event. A GrantAck and the ``EVT_FILL_DONE`` of its fill in the
 same cycle leave the entry idle with ``rel_fill_wait`` clear.
 
+Each bank has a release engine. It takes one released lock of its bank a
+cycle (a release record whose fill is in, or a released victim lock), or the
+line of a finished forward or of an ``EVT_MISS``, and in the next cycle hands
+the line on to the oldest waiter when no other lock remains. An engine names
+only lines of its own bank, so each line that an entry keeps (its request's
+line, its release record's line and its victim's line) is compared once, with
+the line of the engine of that line's bank, and the four engines share these
+compares. The tracker checker asserts that a forward result or ``EVT_MISS`` of
+a bank names a line of that bank, and that a held victim lies in its entry's
+bank.
+
 A new request of entry e never meets e's own release record. The tracker
 gives ingress ``rel_main`` and ``rel_addr`` of every entry
 (``bd_trk_alloc_if``), and a request whose entry's release record still holds

@@ -34,8 +34,9 @@ Targets and tests
        hand is the next step. The hold miss at BC of the earlier layout is
        cured by a timing mode for each corner.
    * - ``bd_tracker`` is not laid out on the current RTL (``make pnr``).
-     - It changed with the GrantAck taken before the fill, and the time left
-       did not cover a layout of 290,000 cells.
+     - It changed with the GrantAck taken before the fill and again with the
+       shared compares of the release engines. The time left did not cover a
+       layout of its 275,320 cells.
    * - ``bd_core_ingress`` fails sign-off (``make pnr-bd_core_ingress``).
      - One layout on the current RTL routes with no DRC violation but misses
        setup at WC by 651.8 ps and hold by 2.7 ps at WC and 4.0 ps at BC.
@@ -70,13 +71,17 @@ Design weaknesses
        forever.
      - The RAC has no answer timeout. The specified fabric delivers every
        message, and the testbench's faults are copies added to the traffic.
-   * - The tracker synthesized alone takes 289,559 cells and meets 384 MHz
-       by 25 ps (``make synth-unit UNIT=bd_tracker``), which is large for
-       one layout and has not been laid out.
-     - The release records add a compare of every entry's record line to each
-       of the four lookups and four release engines (about 41,000 cells).
-       Taking a GrantAck before the fill, with each record comparing its
-       bank's fill event with its line, added 25,346 cells. A few shared
+   * - The tracker synthesized alone takes 275,320 cells and meets 384 MHz
+       by 41 ps (``make synth-unit UNIT=bd_tracker``), which is still large
+       for one layout and has not been laid out.
+     - Sharing the line compares of the four release engines took 14,239
+       cells off the 289,559 of the earlier RTL. Most of the rest is work
+       that each bank needs in the same cycle. Each P1 lookup compares the
+       request, record and victim lines of all 64 entries, and the lookup's
+       proof fixes its ports and its answer. Each release engine selects its
+       token's line out of 128 and its oldest waiter out of 64. Each entry
+       selects the event of its own bank and the fill event of its record's
+       bank, and the 64 entries hold most of the registers. A few shared
        records per bank would be smaller but would make a GrantAck wait for a
        free record.
 

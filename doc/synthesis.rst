@@ -239,11 +239,17 @@ from ``make synth-unit UNIT=...`` for the units.
      - +1
      - ``make synth-unit UNIT=bd_bank``
    * - ``bd_tracker``
+     - 275,320
+     - 20,960
+     - 8
+     - +41
+     - ``make synth-unit UNIT=bd_tracker``
+   * - ``bd_tracker`` before the release engines shared their compares
      - 289,559
      - 20,960
      - 8
      - +25
-     - ``make synth-unit UNIT=bd_tracker``
+     - ``make synth-unit UNIT=bd_tracker`` at 62a4e4e
    * - ``bd_rac``
      - 93,676
      - 13,575
@@ -366,10 +372,10 @@ the tracker alone by 267 ps, from ``lookup[0].addr`` to
      - -44
      - 23
    * - ``bd_tracker``
-     - ``lookup[1].addr[30]``
-     - ``lookup[1].trk_owner[0]``
-     - +25
-     - 15
+     - ``lookup[0].addr[8]``
+     - ``lookup[0].trk_owner[1]``
+     - +41
+     - 18
 
 The first path of each build runs from the reset input through the RAC's
 write of a data line to the core port, because that line's first beat goes

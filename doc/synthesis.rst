@@ -246,11 +246,17 @@ from ``make synth-unit UNIT=...`` for the units.
      - +1
      - ``make synth-unit UNIT=bd_bank``
    * - ``bd_tracker``
+     - 275,320
+     - 20,960
+     - 8
+     - +41
+     - ``make synth-unit UNIT=bd_tracker``
+   * - ``bd_tracker`` before the release engines shared their compares
      - 289,559
      - 20,960
      - 8
      - +25
-     - ``make synth-unit UNIT=bd_tracker``
+     - ``make synth-unit UNIT=bd_tracker`` at 62a4e4e
    * - ``bd_rac``
      - 92,085
      - 13,604
@@ -381,10 +387,10 @@ missed by 283 ps and 243 ps, from ``rst_n`` to the RAC's entry states (depth
      - +131
      - 20
    * - ``bd_tracker``
-     - ``lookup[1].addr[30]``
-     - ``lookup[1].trk_owner[0]``
-     - +25
-     - 15
+     - ``lookup[0].addr[8]``
+     - ``lookup[0].trk_owner[1]``
+     - +41
+     - 18
 
 The first path of each build runs through a release engine of the
 tracker, from its registered state to the line address it loads. Depth counts

@@ -4407,6 +4407,9 @@ module bd_tb_tests
     reset_poisoned.delete();
   endfunction
 
+  bit test_started;
+  bit test_claimed;
+
   initial begin
     string name;
     int value;
@@ -4427,67 +4430,16 @@ module bd_tb_tests
     rng_seed(seed);
     $display("test %s seed %0d", test_name, seed);
 
-    case (test_name)
-      "hit_latency": test_hit_latency();
-      "read_miss": test_read_miss();
-      "random_read": test_random(0);
-      "random_mixed": test_random(30);
-      "reduced_smoke": test_reduced_smoke();
-      "fwd_dropped": test_fwd_dropped();
-      "fwd_wb_race": test_fwd_wb_race();
-      "victim_upg": test_victim_upg();
-      "nack8": test_nack8();
-      "grant_none": test_grant_none();
-      "hit_throughput": test_hit_throughput();
-      "remote_bw": test_remote_bw(0);
-      "remote_bw_reorder": test_remote_bw(1);
-      "remote_latency": test_remote_latency();
-      "faults": test_faults();
-      "dat_burst": test_dat_burst();
-      "reset_cache": test_reset_cache();
-      "reset_apb": test_reset_apb();
-      "reset_ports": test_reset_ports();
-      "ecc": test_ecc();
-      "review_a": test_review_a();
-      "review_b": test_review_b();
-      "review_c": test_review_c();
-      "review_d": test_review_d();
-      "review_e": test_review_e();
-      "case_putm_before_forward": test_case_putm_before_forward();
-      "case_replayed_forward": test_case_replayed_forward();
-      "case_dir_bypass": test_case_dir_bypass();
-      "case_snoop_result_in_p2": test_case_snoop_result_in_p2();
-      "case_srsp_order": test_case_srsp_order();
-      "wb_l1_victim": test_wb_l1_victim();
-      "wb_full_buffer": test_wb_full_buffer();
-      "wb_fwd_l1_wb": test_wb_fwd_l1_wb();
-      "wb_write_heavy": test_wb_write_heavy();
-      "wb_inv_buffer": test_wb_inv_buffer();
-      "review_putm_race": test_review_putm_race();
-      "case_model_reset_upgrade_granted": test_case_model_reset_upgrade_granted();
-      "case_model_reset_forward_target": test_case_model_reset_forward_target();
-      "case_model_reset_stale_request": test_case_model_reset_stale_request();
-      "case_model_reset_late_owner_store": test_case_model_reset_late_owner_store();
-      "remote_reuse_forward": test_remote_reuse_forward();
-      "remote_merge_full_buffer": test_remote_merge_full_buffer();
-      "remote_victim_wbb_full": test_remote_victim_wbb_full();
-      "remote_stale_data": test_remote_stale_data();
-      "remote_poison_merge": test_remote_poison_merge();
-      "remote_corrupt_data": test_remote_corrupt_data();
-      "wb_busy_bank": test_wb_busy_bank();
-      "hit_other_bank": test_hit_other_bank();
-      "log_core": test_log_core();
-      "reset_apb_epoch": test_reset_apb_epoch();
-      "backoff_cap": test_backoff_cap();
-      "reset_power": test_reset_power();
-      "fwd_eviction": test_fwd_eviction();
-      "reset_apb_snoop": test_reset_apb_snoop();
-      "fwd_before_unblock": test_fwd_before_unblock();
-      "reset_power_snoop": test_reset_power_snoop();
-      "reset_power_writeback": test_reset_power_writeback();
-      default: fail("tb", $sformatf("no test named '%s'", test_name));
-    endcase
+    test_started = 1'b1;
 
+    @(posedge clk);
+    if (!test_claimed) begin
+      fail("tb", $sformatf("no test named '%s'", test_name));
+      $finish;
+    end
+  end
+
+  task automatic finish_test();
     wait_quiet();
     if (!(test_name inside {"faults", "grant_none", "dat_burst", "reset_ports", "reset_cache", "ecc", "review_d", "case_replayed_forward",
                              "case_model_reset_upgrade_granted", "case_model_reset_forward_target",
@@ -4502,6 +4454,78 @@ module bd_tb_tests
     if (errors == 0) $display("TEST PASSED: %s seed %0d, %0d cycles", test_name, seed, cycle);
     else $display("TEST FAILED: %s seed %0d, %0d errors", test_name, seed, errors);
     $finish;
+  endtask
+
+  // Each test runs from an initial block of its own, so that a compiled model
+  // holds one function per test rather than one for the whole list.
+`define BD_TEST(NAME, CALL) \
+  initial begin \
+    wait (test_started); \
+    if (test_name == NAME) begin \
+      test_claimed = 1'b1; \
+      CALL; \
+      finish_test(); \
+    end \
   end
+
+  `BD_TEST("hit_latency", test_hit_latency())
+  `BD_TEST("read_miss", test_read_miss())
+  `BD_TEST("random_read", test_random(0))
+  `BD_TEST("random_mixed", test_random(30))
+  `BD_TEST("reduced_smoke", test_reduced_smoke())
+  `BD_TEST("fwd_dropped", test_fwd_dropped())
+  `BD_TEST("fwd_wb_race", test_fwd_wb_race())
+  `BD_TEST("victim_upg", test_victim_upg())
+  `BD_TEST("nack8", test_nack8())
+  `BD_TEST("grant_none", test_grant_none())
+  `BD_TEST("hit_throughput", test_hit_throughput())
+  `BD_TEST("remote_bw", test_remote_bw(0))
+  `BD_TEST("remote_bw_reorder", test_remote_bw(1))
+  `BD_TEST("remote_latency", test_remote_latency())
+  `BD_TEST("faults", test_faults())
+  `BD_TEST("dat_burst", test_dat_burst())
+  `BD_TEST("reset_cache", test_reset_cache())
+  `BD_TEST("reset_apb", test_reset_apb())
+  `BD_TEST("reset_ports", test_reset_ports())
+  `BD_TEST("ecc", test_ecc())
+  `BD_TEST("review_a", test_review_a())
+  `BD_TEST("review_b", test_review_b())
+  `BD_TEST("review_c", test_review_c())
+  `BD_TEST("review_d", test_review_d())
+  `BD_TEST("review_e", test_review_e())
+  `BD_TEST("case_putm_before_forward", test_case_putm_before_forward())
+  `BD_TEST("case_replayed_forward", test_case_replayed_forward())
+  `BD_TEST("case_dir_bypass", test_case_dir_bypass())
+  `BD_TEST("case_snoop_result_in_p2", test_case_snoop_result_in_p2())
+  `BD_TEST("case_srsp_order", test_case_srsp_order())
+  `BD_TEST("wb_l1_victim", test_wb_l1_victim())
+  `BD_TEST("wb_full_buffer", test_wb_full_buffer())
+  `BD_TEST("wb_fwd_l1_wb", test_wb_fwd_l1_wb())
+  `BD_TEST("wb_write_heavy", test_wb_write_heavy())
+  `BD_TEST("wb_inv_buffer", test_wb_inv_buffer())
+  `BD_TEST("review_putm_race", test_review_putm_race())
+  `BD_TEST("case_model_reset_upgrade_granted", test_case_model_reset_upgrade_granted())
+  `BD_TEST("case_model_reset_forward_target", test_case_model_reset_forward_target())
+  `BD_TEST("case_model_reset_stale_request", test_case_model_reset_stale_request())
+  `BD_TEST("case_model_reset_late_owner_store", test_case_model_reset_late_owner_store())
+  `BD_TEST("remote_reuse_forward", test_remote_reuse_forward())
+  `BD_TEST("remote_merge_full_buffer", test_remote_merge_full_buffer())
+  `BD_TEST("remote_victim_wbb_full", test_remote_victim_wbb_full())
+  `BD_TEST("remote_stale_data", test_remote_stale_data())
+  `BD_TEST("remote_poison_merge", test_remote_poison_merge())
+  `BD_TEST("remote_corrupt_data", test_remote_corrupt_data())
+  `BD_TEST("wb_busy_bank", test_wb_busy_bank())
+  `BD_TEST("hit_other_bank", test_hit_other_bank())
+  `BD_TEST("log_core", test_log_core())
+  `BD_TEST("reset_apb_epoch", test_reset_apb_epoch())
+  `BD_TEST("backoff_cap", test_backoff_cap())
+  `BD_TEST("reset_power", test_reset_power())
+  `BD_TEST("fwd_eviction", test_fwd_eviction())
+  `BD_TEST("reset_apb_snoop", test_reset_apb_snoop())
+  `BD_TEST("fwd_before_unblock", test_fwd_before_unblock())
+  `BD_TEST("reset_power_snoop", test_reset_power_snoop())
+  `BD_TEST("reset_power_writeback", test_reset_power_writeback())
+
+`undef BD_TEST
 
 endmodule

@@ -154,6 +154,29 @@ Properties
      - unbounded
      - pass
      - 3 s
+   * - ``bd_trk_entry`` lock fields, full size
+     - A request's lock begins only at the bank's grant, snoop or miss for a
+       queued or completion pass, or at the fill of the entry it merged on,
+       and keeps the request's line. A release record begins only when the
+       entry has none, on the request's line, in the cycle the request's lock
+       ends or the merged request is acknowledged. It waits for a fill only
+       from its start and stops waiting only at that fill. A victim lock
+       begins only at the miss that chose it, and its record at the eviction.
+       Records end only when a release engine hands them on.
+     - abc pdr
+     - unbounded
+     - pass
+     - 64 s
+   * - ``bd_trk_release``, full size (64 entries), one bank
+     - A hand-on names a record or victim lock of the engine's bank that was
+       held in the cycle before and is still held, and never a record that
+       waits for its fill. A waiter is woken only from the wait state, on the
+       released line, with no request lock, record, victim lock or
+       reservation left on that line.
+     - smtbmc yices
+     - unbounded, k-induction with k = 2
+     - pass
+     - 74 s
    * - ``bd_core_srsp``, one core, queue depth 2 and depth 4
      - The followed message leaves after exactly the messages ahead of it,
        with its own core, opcode, tag, ID, address and poison. Nothing leaves
@@ -178,8 +201,8 @@ Properties
 
 Times are the wall-clock times that ``make formal`` printed on the project
 machine, partly while it was loaded. The cover tasks take 1 s to 6 s each,
-except 11 s for ``bd_fwd_window``, 10 s for ``bd_rac``, 22 s for ``bd_wbb``
-and 24 s for ``bd_trk_srsp``. The whole target took up to 8 minutes on the
+except 11 s for ``bd_fwd_window``, 10 s for ``bd_rac``, 22 s for ``bd_wbb``,
+24 s for ``bd_trk_srsp`` and 80 s for ``bd_trk_lock_release``. The whole target took up to 8 minutes on the
 loaded machine.
 
 Environment assumptions
@@ -223,9 +246,8 @@ the same run fails at step 3 with two live entries on one line.
 
 ``bd_trk_lookup`` is proved for any contents of the 64 entries, under the lock
 rule for the remote answers only: an entry that waits for the home holds its
-line alone. The bank grants a lock only when the lookup shows no holder other
-than the requester, so the lookup proof is the tracker's part of the rule
-that a line has one lock holder.
+line alone. It is one step of the rule that a line has one lock holder (see
+`One lock holder`_).
 
 ``bd_trk_age`` is proved under the rule of the tracker's event decode: a bank
 inserts at most one slot a cycle, two banks never insert the same slot, and
@@ -241,6 +263,27 @@ is out, and a GrantAck reaches a missing or merged entry only once its victim
 is out and the victim lock handed on (the RAC serves the line only then). The
 ``bd_trk_srsp`` proof shows the second contract, and the tracker checker the
 others in simulation.
+
+The lock fields of ``bd_trk_entry`` (``bd_trk_lock_entry``) are proved with
+every control input free except for these contracts: ingress allocates only an
+idle entry, a GrantAck is taken only once the entry's record and victim lock
+are handed on (``bd_trk_srsp`` proof), the RAC fills a missing entry or its
+merged readers only once the victim is out, the bank never tells a
+completion pass to wait, and a release engine hands on only a record or
+victim lock that is held, never a record that waits for its fill
+(``bd_trk_release`` proof).
+
+``bd_trk_release`` (``bd_trk_lock_release``) is proved for the engine of bank
+1 with the entries, the forward waiters, the age matrix and the bank's events
+free, under what the entry proof shows: a record waits for its fill only
+from its start, keeps its line while it is held and is cleared only when
+handed on, which for a line of the engine's bank only that engine does. An
+entry never holds a victim lock and a victim record at once, and its bank
+does not change while its victim record is held. Line addresses are drawn
+from four values, two in the engine's bank and two in another, because the
+engine compares addresses only for equality and by bank. The order among
+waiters is left to the ``bd_trk_age`` proof, so only the line and the locks
+of a woken waiter are checked here.
 
 ``bd_core_srsp`` is proved with free port traffic, ready inputs and events.
 The write-back arbiter takes only an offered write-back and the error log
@@ -260,6 +303,54 @@ wrapper keeps the state, owner, line and age rank of every slot from the
 ports alone. Its cover task reaches a full core asked for by a bank, the
 older of two written lines leaving, and a RAC write in the cycle of its
 grant, all within 5 cycles of reset.
+
+One lock holder
+---------------
+
+A hold of entry e on line L is a request lock (snooping, missing or
+granted), a release record, a victim lock or a victim record. The rule that
+L has one holder, or only the holds of one request and the readers merged on
+its fill, is composed from the tracker proofs and the bank's contract:
+
+1. By the ``bd_trk_lock_entry`` proof a hold begins in one of five ways: the
+   bank's ``EVT_GRANT``, ``EVT_SNOOP`` or ``EVT_MISS`` for a pass of e's
+   request on L, the ``EVT_MISS`` that chose L as e's victim, the fill of the
+   owner that e merged on, e's GrantAck while merged (its record then waits
+   for that fill), or a hand-over inside e (request lock to record, victim
+   lock to victim record) on the same line in the same cycle, which adds no
+   holder and leaves no gap. A hold ends only at such a hand-over or when a
+   release engine hands it on.
+2. The bank decides a grant, snoop or miss from its P1 lookup of L only when
+   the lookup names no holder other than e, and takes a victim only from a
+   way that the lookup does not report locked and that is not busy (see
+   ``design.rst``, Pass decode in P2). By the ``bd_trk_lookup`` proof the
+   lookup reports every hold. A pass waits in P1 while a pass of its set is
+   in P2 to P4, so the event of the previous decision on the set has reached
+   the entries before the lookup, and the next decision is looked up only
+   after this one's event. The first two ways therefore begin a hold only on
+   a line that no other entry holds.
+3. A merge onto owner o is decided only when the lookup shows o missing on L
+   with a GetS. o holds L until its fill, or until its GrantAck, after which
+   its record waits for the fill. By the ``bd_trk_lock_release`` proof a
+   waiting record is never handed on, and by the entry proof it stops
+   waiting only at the ``EVT_FILL_DONE`` of o on L. ``bd_tracker`` grants the
+   merged readers at the same event, selected by its ``trk`` and ``addr``,
+   and the RAC sets ``trk`` and ``rac`` of a fill to o. The readers that join
+   by the third and fourth ways therefore join a line that o's request holds
+   without a gap, and share it only with o and o's other readers until the
+   last of their records is handed on.
+4. By the ``bd_trk_lock_release`` proof a waiter is woken only once no lock,
+   record or reservation is left on its line. Its replay takes the lock only
+   through step 2.
+
+Step 3's invariant, that a merged reader's owner holds the line from the
+merge to the fill, is argued here from the bank's merge rule and the wiring
+of ``bd_tracker``, and is checked in simulation only (``a_merged_owner`` in
+``bd_tracker_chk`` and ``a_one_holder`` in ``bd_trk_lock_chk``). The bank's
+rules in steps 2 and 3 are assumptions. No proof runs ``bd_tracker`` whole:
+its sizes come from ``bd_pkg``, not from parameters, and neither the full
+size nor a build with two cores of two IDs reached, within the time limit of
+``make formal``, the depth at which two readers share a fill.
 
 Simulation
 ----------
@@ -307,6 +398,15 @@ and disable themselves while ``rst_n`` is not 1.
        of the same fill, a woken waiter is the first on the line, and the
        pending vector holds exactly the snooped cores that have not answered
      - the ``tracker`` unit testbench and ``dv/tb``
+   * - every top-level test
+     - ``bd_trk_lock_chk``: one lock holder on every line (``a_one_holder``)
+       and the properties of the ``bd_trk_lock_entry`` and
+       ``bd_trk_lock_release`` proofs, with covers of a line held by the
+       readers of one fill, of a granted reader next to the record of
+       another, and of a waiter woken at a hand-on
+     - ``dv/tb`` through ``dv/bind/checkers.f``. The tracker unit testbench
+       does not bind it, because its bank chooses victims without regard to
+       release records.
    * - ``io_core_ingress`` and every top-level test
      - ``bd_core_srsp_chk``: each core's SRSP messages leave once, in arrival
        order, against a reference queue
@@ -316,8 +416,6 @@ Not covered
 -----------
 
 The two beats of a data line leaving back to back are checked in simulation
-only (``bd_core_egress_chk``). The rule that a line has one lock holder (or
-only the granted readers of one fill) depends on the bank's P1 hold and on
-the release engines of all 64 entries. No wrapper that keeps that protocol
-at a small size was built, so beyond the lookup's part the rule is checked
-in simulation only (``bd_tracker_chk``), at every new hold.
+only (``bd_core_egress_chk``). Of the rule that a line has one lock holder,
+the merged readers' part (step 3 of `One lock holder`_) is checked in
+simulation only.

@@ -111,9 +111,13 @@ Verification gaps
        copy lifetime would let such a copy through. Only the reduced build's
        64-cycle sweep makes that possible, and no test does it.
    * - The rule that a line has one lock holder (or only the readers of one
-       fill) is proved only for the tracker's lookup.
-     - It also rests on the bank's P1 hold and the release engines of all 64
-       entries. ``bd_tracker_chk`` checks it at every new hold in simulation.
+       fill) is proved in parts, not on ``bd_tracker`` as a whole.
+     - The lookup, the lock fields of an entry and the release engines are
+       proved unbounded, and the bank's P1 hold and decode rules are assumed
+       (``formal.rst``, One lock holder). That a merged reader's owner holds
+       the line until the fill is checked only in simulation, by
+       ``bd_tracker_chk`` and ``bd_trk_lock_chk``, and ``bd_trk_lock_chk`` is
+       bound only in the top-level tests.
    * - The tracker unit testbench never sets ``rac_served``.
      - Its core stand-in sends a GrantAck only after the fill pass, so a
        GrantAck taken while the entry is missing or merged, and a release

@@ -166,7 +166,7 @@ Properties
      - abc pdr
      - unbounded
      - pass
-     - 64 s
+     - 32 s
    * - ``bd_trk_release``, full size (64 entries), one bank
      - A hand-on names a record or victim lock of the engine's bank that was
        held in the cycle before and is still held, and never a record that
@@ -176,7 +176,16 @@ Properties
      - smtbmc yices
      - unbounded, k-induction with k = 2
      - pass
-     - 74 s
+     - 56 s
+   * - two ``bd_trk_entry``, an owner and a reader, full size
+     - While the reader is merged, the owner holds the reader's line by its
+       miss or by its record waiting for the fill, and that fill is still
+       due. At the fill, and while the reader's record waits for that fill,
+       the owner's request holds the line.
+     - abc bmc3
+     - bounded, depth 20
+     - pass
+     - 51 s
    * - ``bd_core_srsp``, one core, queue depth 2 and depth 4
      - The followed message leaves after exactly the messages ahead of it,
        with its own core, opcode, tag, ID, address and poison. Nothing leaves
@@ -202,7 +211,7 @@ Properties
 Times are the wall-clock times that ``make formal`` printed on the project
 machine, partly while it was loaded. The cover tasks take 1 s to 6 s each,
 except 11 s for ``bd_fwd_window``, 10 s for ``bd_rac``, 22 s for ``bd_wbb``,
-24 s for ``bd_trk_srsp`` and 80 s for ``bd_trk_lock_release``. The whole target took up to 8 minutes on the
+24 s for ``bd_trk_srsp`` and 72 s for ``bd_trk_lock_release``. The whole target took up to 8 minutes on the
 loaded machine.
 
 Environment assumptions
@@ -285,6 +294,19 @@ engine compares addresses only for equality and by bank. The order among
 waiters is left to the ``bd_trk_age`` proof, so only the line and the locks
 of a woken waiter are checked here.
 
+``bd_trk_lock_merge`` joins two entries by the owner's fill as ``bd_tracker``
+does: the fill names the owner as ``trk`` and ``rac``, on the line of a miss
+of the owner that is still due, and it grants a merged reader and ends the
+wait of a record by the same selection as the tracker. At most two misses of
+the owner are due at once, the last and the one before. The bank merges the
+reader only onto the owner, only while the owner holds the reader's line by
+its miss or its waiting record with that fill due (the P1 lookup and hold of
+step 2 below), and never in the cycle of the fill, because both come from
+the line's bank. The other contracts are those of the ``bd_trk_lock_entry``
+proof. ``abc pdr`` did not finish within 4 minutes, so the result is
+bounded. With the release engine allowed to hand on a waiting record, the
+same run fails at step 5.
+
 ``bd_core_srsp`` is proved with free port traffic, ready inputs and events.
 The write-back arbiter takes only an offered write-back and the error log
 only a pending record. The line data is left out of the followed message,
@@ -344,8 +366,9 @@ its fill, is composed from the tracker proofs and the bank's contract:
    through step 2.
 
 Step 3's invariant, that a merged reader's owner holds the line from the
-merge to the fill, is argued here from the bank's merge rule and the wiring
-of ``bd_tracker``, and is checked in simulation only (``a_merged_owner`` in
+merge to the fill, is proved only to depth 20 (``bd_trk_lock_merge``), for
+one owner and one reader, with the fill's selection copied from
+``bd_tracker``. Simulation checks it for every entry (``a_merged_owner`` in
 ``bd_tracker_chk`` and ``a_one_holder`` in ``bd_trk_lock_chk``). The bank's
 rules in steps 2 and 3 are assumptions. No proof runs ``bd_tracker`` whole:
 its sizes come from ``bd_pkg``, not from parameters, and neither the full
@@ -417,5 +440,5 @@ Not covered
 
 The two beats of a data line leaving back to back are checked in simulation
 only (``bd_core_egress_chk``). Of the rule that a line has one lock holder,
-the merged readers' part (step 3 of `One lock holder`_) is checked in
-simulation only.
+the merged readers' part (step 3 of `One lock holder`_) is proved only to a
+bound, and ``bd_tracker`` is not run whole.

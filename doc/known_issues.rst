@@ -115,9 +115,9 @@ Verification gaps
      - The lookup, the lock fields of an entry and the release engines are
        proved unbounded, and the bank's P1 hold and decode rules are assumed
        (``formal.rst``, One lock holder). That a merged reader's owner holds
-       the line until the fill is checked only in simulation, by
-       ``bd_tracker_chk`` and ``bd_trk_lock_chk``, and ``bd_trk_lock_chk`` is
-       bound only in the top-level tests.
+       the line until the fill is proved only to depth 20, for one owner and
+       one reader, and checked in simulation by ``bd_tracker_chk`` and
+       ``bd_trk_lock_chk``, which is bound only in the top-level tests.
    * - The tracker unit testbench never sets ``rac_served``.
      - Its core stand-in sends a GrantAck only after the fill pass, so a
        GrantAck taken while the entry is missing or merged, and a release

@@ -46,6 +46,22 @@ module bd_trk_lock_release_formal
     evt.addr = LINE[evt_line];
   end
 
+  // match vectors formed as the tracker forms them for this engine's bank
+  line_above_t line;
+  logic [NUM_TRK-1:0] main_match;
+  logic [NUM_TRK-1:0] record_match;
+  logic [NUM_TRK-1:0] victim_match;
+
+  always_comb begin
+    for (int e = 0; e < NUM_TRK; e++) begin
+      main_match[e] = entries[e].addr[LINE_ADDR_W-1:BANK_W] == line && entries[e].bank == BANK;
+      record_match[e] = entries[e].rel_addr[LINE_ADDR_W-1:BANK_W] == line &&
+          addr_bank(entries[e].rel_addr) == BANK;
+      victim_match[e] = entries[e].victim_addr[LINE_ADDR_W-1:BANK_W] == line &&
+          addr_bank(entries[e].victim_addr) == BANK;
+    end
+  end
+
   logic [NUM_TRK-1:0] main_done;
   logic [NUM_TRK-1:0] victim_done;
   logic [NUM_TRK-1:0] handoff;
@@ -63,8 +79,12 @@ module bd_trk_lock_release_formal
       .fwd_all(fwd_all),
       .older(older),
       .rac_filling(rac_filling),
+      .main_match(main_match),
+      .record_match(record_match),
+      .victim_match(victim_match),
       .evt_valid(evt_valid),
       .evt(evt),
+      .line(line),
       .main_done(main_done),
       .victim_done(victim_done),
       .handoff(handoff),

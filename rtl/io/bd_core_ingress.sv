@@ -56,6 +56,7 @@ module bd_core_ingress
   logic [NUM_CORES-1:0] fwd_valid;
   logic [NUM_CORES-1:0] fwd_ready;
   srsp_line_t [NUM_CORES-1:0] srsp_head;
+  srsp_line_t [NUM_CORES-1:0] wb_head;
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_if
     assign req_out[b].valid = bank_req_valid[b];
@@ -275,6 +276,7 @@ module bd_core_ingress
         .in_data(core_srsp_data[c]),
         .in_poison(core_srsp_poison[c]),
         .head(srsp_head[c]),
+        .wb_head(wb_head[c]),
         .trk_valid(trk_valid[c]),
         .trk_ready(trk_ready[c]),
         .fwd_valid(fwd_valid[c]),
@@ -290,7 +292,7 @@ module bd_core_ingress
     );
 
     for (genvar b = 0; b < NUM_BANKS; b++) begin : g_offer
-      assign wb_offer[c][b] = wb_valid[c] && (addr_bank(srsp_head[c].addr) == bank_t'(b));
+      assign wb_offer[c][b] = wb_valid[c] && (addr_bank(wb_head[c].addr) == bank_t'(b));
     end
   end
 
@@ -309,13 +311,13 @@ module bd_core_ingress
     always_comb begin
       bank_wb_pass[b] = '0;
       bank_wb_pass[b].kind = PASS_WB;
-      bank_wb_pass[b].addr = srsp_head[gnt_idx].addr;
+      bank_wb_pass[b].addr = wb_head[gnt_idx].addr;
       bank_wb_pass[b].trk = {gnt_idx, TXN_ID_W'(0)};
       bank_wb_pass[b].cores = core_vec_t'(1) << gnt_idx;
       bank_wb_pass[b].has_data = 1'b1;
       bank_wb_pass[b].dirty = 1'b1;
-      bank_wb_pass[b].poison = |srsp_head[gnt_idx].poison;
-      bank_wb_pass[b].data = srsp_head[gnt_idx].data;
+      bank_wb_pass[b].poison = |wb_head[gnt_idx].poison;
+      bank_wb_pass[b].data = wb_head[gnt_idx].data;
     end
 
     assign bank_wb_valid[b] = gnt_valid;

@@ -19,6 +19,7 @@ module bd_core_srsp
     input logic in_poison,
 
     output srsp_line_t head,
+    output srsp_line_t wb_head,
     output logic trk_valid,
     input logic trk_ready,
     output logic fwd_valid,
@@ -40,6 +41,7 @@ module bd_core_srsp
   logic take;
   logic two_beat;
   logic beat_err;
+  logic joins;
   logic completes;
   logic single;
   logic push;
@@ -72,10 +74,13 @@ module bd_core_srsp
 
   // beat assembly
   assign single = take && !in_beat && !two_beat;
-  assign completes = take && in_beat && pend_valid_q && two_beat && (pend_op_q == in_op);
+  assign joins = in_beat && pend_valid_q && two_beat && (pend_op_q == in_op);
+  assign completes = take && joins;
   assign beat_err = take && (in_beat ? !completes : pend_valid_q);
   assign push = single || completes;
 
+  // The second beat is merged whether or not it is taken, which keeps open and the
+  // queue space off the path from the port to the line outputs.
   always_comb begin
     message = '0;
     message.core = core_t'(CORE);
@@ -83,7 +88,7 @@ module bd_core_srsp
     message.tag = in_tag;
     message.id = in_id;
     message.addr = in_addr;
-    if (completes) begin
+    if (joins) begin
       message.tag = pend_tag_q;
       message.id = pend_id_q;
       message.addr = pend_addr_q;
@@ -158,12 +163,15 @@ module bd_core_srsp
   // it arrives, so a GrantAck frees its ID a cycle sooner. It is queued if not taken.
   assign from_port = !queued && push && (message.op != SRSP_WBDATA);
   assign head = queued ? srsp_line_t'(queue_head) : message;
+  assign wb_head = srsp_line_t'(queue_head);
   assign head_go = (queued || from_port) && !wb_wait_q;
   assign head_wb = head.op == SRSP_WBDATA;
   assign head_fwd = (head.op != SRSP_GRANTACK) && head.tag[SNP_TAG_FWD_BIT];
   assign trk_valid = head_go && !head_wb && !head_fwd;
   assign fwd_valid = head_go && !head_wb && head_fwd;
-  assign wb_valid = head_go && head_wb;
+
+  // a write-back is never offered from the port, so it is read from the queue alone
+  assign wb_valid = queued && !wb_wait_q && (wb_head.op == SRSP_WBDATA);
 
   assign taken = (trk_valid && trk_ready) || (fwd_valid && fwd_ready);
   assign pop = queued && (taken || wb_taken);
@@ -178,8 +186,8 @@ module bd_core_srsp
       wb_wait_bank_q <= '0;
     end else if (wb_taken) begin
       wb_wait_q <= 1'b1;
-      wb_wait_addr_q <= head.addr;
-      wb_wait_bank_q <= addr_bank(head.addr);
+      wb_wait_addr_q <= wb_head.addr;
+      wb_wait_bank_q <= addr_bank(wb_head.addr);
     end else if (wb_done) begin
       wb_wait_q <= 1'b0;
     end

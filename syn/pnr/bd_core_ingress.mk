@@ -4,3 +4,10 @@
 export CORE_UTILIZATION =
 export DIE_AREA ?= 0 0 520 520
 export CORE_AREA ?= 1 1 519 519
+
+# each core's pins together, the request side in the middle of the bottom edge
+export IO_CONSTRAINTS = $(PNR_CONFIG_DIR)/pins_bd_core_ingress.tcl
+export PRE_IO_PLACEMENT_TCL = $(PNR_CONFIG_DIR)/pins_bd_core_ingress.tcl
+
+# The layout on 10 ps missed hold by up to 4.0 ps after routing.
+export HOLD_SLACK_MARGIN ?= 20

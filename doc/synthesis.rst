@@ -197,11 +197,55 @@ routing brings.
        ``bd_reset_ctl``
      - a square die of 520, 416, 150, 136 and 46 um
      - set by the pins rather than the cells, at 0.11 to 0.13 um of edge a
-       pin (4,767 pins in ``bd_fab_in``)
+       pin (4,767 pins in ``bd_fab_in``, 19,070 in ``bd_core_ingress``)
+   * - ``bd_core_ingress``
+     - pins by core (``syn/pnr/pins_bd_core_ingress.tcl``), each group on a
+       stretch of the perimeter in proportion to its pins
+     - left to itself the pin placer puts the same bit of every core's
+       snoop response buses together, and each core's logic is spread over
+       the die
+   * - ``bd_core_ingress``
+     - hold repaired with a margin of 20 ps (``HOLD_SLACK_MARGIN``)
+     - with 10 ps hold was 4.0 ps short at BC after routing
 
 The bank's pin script is read both after floorplanning
 (``IO_CONSTRAINTS``), so that the macro placer keeps clear of the pin
-edges, and just before pin placement (``PRE_IO_PLACEMENT_TCL``).
+edges, and just before pin placement (``PRE_IO_PLACEMENT_TCL``). The pin
+script of ``bd_core_ingress`` is read at the same two points.
+
+.. list-table:: Pin groups of ``bd_core_ingress``
+   :header-rows: 1
+
+   * - Group
+     - Pins
+     - Place
+   * - tracker status of each core (``trk_alloc.rel_addr``, ``busy``,
+       ``await_ack``, ``rel_main``), ``trk_alloc.valid`` and
+       ``core_req_ready``
+     - 346 a core
+     - bottom edge, cores 0 to 3 left and 4 to 7 right of the bank
+       request outputs, one pin every 0.1 um
+   * - ``req_out`` and ``init.ports_open``
+     - 201
+     - middle of the bottom edge
+   * - request inputs (``core_req_*``) and ``trk_alloc.req``
+     - 100 a core
+     - bottom edge, outside the tracker status
+   * - snoop response inputs (``core_srsp_*``), ``srsp_trk`` and
+       ``srsp_fwd``
+     - 1,462 a core
+     - cores 4 to 7 from the lower right corner up the right edge, cores 3
+       to 0 from the top left corner down the left edge
+   * - ``wb_out``, ``evt``, ``err``, the other ``init`` inputs, ``clk``
+       and ``rst_n``
+     - 3,621
+     - middle of the top edge
+
+The tracker status of a core is compared with the request in its port
+register, and the result passes the bank arbiter and the request mux to
+``req_out`` within the cycle. That port-to-port path has only the 1,042 ps
+that the two port budgets leave, so the status groups are packed round the
+bank request outputs.
 
 Synthesis results
 -----------------
@@ -263,10 +307,10 @@ from ``make synth-unit UNIT=...`` for the units.
      - +10
      - ``make synth-unit UNIT=bd_wbb``
    * - ``bd_core_ingress``
-     - 101,705
+     - 106,010
      - 25,156
      - 0
-     - +13
+     - +20
      - ``make synth-unit UNIT=bd_core_ingress``
    * - ``bd_core_egress``
      - 106,947
@@ -385,7 +429,9 @@ Each unit was laid out by ``make pnr-UNIT`` from its own synthesis, with two
 or three threads (``PNR_THREADS``). Figures are for the routed design with
 extracted parasitics, and cells leave out fillers, taps and decaps. The last
 column names the commit that the layout was made at. The RTL is the same at
-every one of these commits, that of the merge of ``main`` at ``33033dd``.
+every one of these commits, that of the merge of ``main`` at ``33033dd``,
+but for ``bd_core_ingress``, whose snoop response queues were changed at
+``3ca1d99`` as described below.
 
 .. list-table::
    :header-rows: 1
@@ -445,14 +491,14 @@ every one of these commits, that of the merge of ``main`` at ``33033dd``.
      - 29,952
      - ac405e5
    * - ``bd_core_ingress``
-     - -651.8
-     - -2.7
-     - +75.3
-     - -4.0
+     - +10.0
+     - +29.1
+     - +517.2
+     - +12.7
      - 0
      - 0
-     - 147,867
-     - 0f47e2a, fails
+     - 168,731
+     - a233375
    * - ``bd_core_egress``
      - +669.1
      - +24.5
@@ -536,6 +582,31 @@ with +21.0 ps over both corners (global routes, ``5_1_grt.log``). It took
 earlier layout (-22.8 ps on five outputs) is gone from every unit that
 routes. Placing the directory regfiles by hand (``MACRO_PLACEMENT_TCL``) in
 a row with every pin edge facing open rows is the next step.
+
+``bd_core_ingress`` missed setup at WC by 651.8 ps at ``0f47e2a``. Left to
+itself, the pin placer put the same bit of every core's snoop response buses
+side by side, because each write-back pass picks its bits from all eight
+cores. The control of each core's snoop response queue (``core_srsp_valid``,
+``core_srsp_op``, ``core_srsp_beat`` and ``init.fabric_open``) then drove
+loads all over the die. The worst paths ran from those inputs through the
+queue bypass to ``wb_out``, ``srsp_trk`` and ``srsp_fwd``, port-to-port
+paths with 1,042 ps. A layout of that RTL, which ran out of memory in its
+clock tree step, was estimated after placement at -1,318.9 ps
+(``init.fabric_open`` to ``wb_out[3].pass``, 1,578 endpoints in that
+group). Three changes cure it:
+
+* The write-back passes read the queue head alone. A write-back is never
+  offered from the port, so this removes paths that had no function.
+* The second beat of a snoop response is merged with the first whether or
+  not it is taken. ``init.fabric_open`` and the queue space then steer only
+  the valid outputs, not the line.
+* The pins are placed core by core, in the groups given under layout
+  settings.
+
+The worst path is now the one from the tracker status (``trk_alloc.rel_addr``)
+through the port check, the bank arbiter and the request mux to ``req_out``,
+which meets by 10.0 ps at WC. It took 13,114 hold buffers in all, at a
+margin of 20 ps.
 
 Equivalence
 -----------
@@ -652,9 +723,7 @@ Not run
 Neither whole build has been laid out: at 878,453 and 827,043 cells each is
 far past the size the flow takes whole. ``bd_tracker`` was not laid out on
 the current RTL within the time given, so it has no routed netlist to check.
-``bd_core_ingress`` was laid out once on the current RTL and fails setup at
-WC by 651.8 ps and hold by 2.7 ps at WC and 4.0 ps at BC, so its routed
-netlist is not checked either. The routed netlist of ``bd_bank``
+The routed netlist of ``bd_bank``
 is not checked, because the unit does not route. The check of the
 synthesized ``bd_tracker`` gave no answer in 46 minutes on one thread before
 the merge, nor in 15 minutes on the current RTL, and was stopped. Hold is

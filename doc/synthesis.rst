@@ -641,7 +641,7 @@ with one AND gate changed to an OR gate was found not equivalent.
      - equal
    * - ``bd_core_ingress``
      - equal
-     - not run
+     - equal
    * - ``bd_core_egress``
      - equal
      - equal

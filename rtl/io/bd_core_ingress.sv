@@ -39,6 +39,7 @@ module bd_core_ingress
 );
 
   localparam int REQ_W = $bits(core_req_t);
+  localparam int NUM_IDS = 1 << TXN_ID_W;
   localparam int NUM_ERR_SRC = 2 * NUM_CORES;
   localparam int ERR_SRC_W = $clog2(NUM_ERR_SRC);
 
@@ -116,16 +117,23 @@ module bd_core_ingress
     trk_idx_t trk;
     logic busy;
     logic await_ack;
+    logic [NUM_IDS-1:0] rel_hit;
     logic same_id;
 
-    assign trk = {core_t'(c), port_req_q[c].id};
+    assign trk  = {core_t'(c), port_req_q[c].id};
     assign busy = trk_alloc.busy[trk];
+
+    // Each entry of the core is compared and the hit is picked by ID after, so
+    // that the ID mux is not ahead of the compare on the path to the bank requests.
+    for (genvar i = 0; i < NUM_IDS; i++) begin : g_rel
+      assign rel_hit[i] = trk_alloc.rel_main[{core_t'(c), txn_id_t'(i)}] &&
+          (trk_alloc.rel_addr[{core_t'(c), txn_id_t'(i)}] == port_req_q[c].addr);
+    end
 
     // A request for the line that its own entry's release record still holds is
     // held like one that awaits a GrantAck. The bank would take the record for the
     // request's own lock and read it as a wait for a write-back buffer entry.
-    assign await_ack = trk_alloc.await_ack[trk] ||
-        (!busy && trk_alloc.rel_main[trk] && (trk_alloc.rel_addr[trk] == port_req_q[c].addr));
+    assign await_ack = trk_alloc.await_ack[trk] || (!busy && rel_hit[port_req_q[c].id]);
     assign port_bank[c] = addr_bank(port_req_q[c].addr);
 
     // the tracker shows an entry busy only from the cycle after its request was taken

@@ -36,15 +36,6 @@ Targets and tests
    * - ``bd_tracker`` is not laid out on the current RTL (``make pnr``).
      - It changed with the GrantAck taken before the fill, and the time left
        did not cover a layout of 290,000 cells.
-   * - ``bd_core_ingress`` meets setup at WC by only 10.0 ps in layout
-       (``make pnr-bd_core_ingress``).
-     - The path runs from the tracker status (``trk_alloc.rel_addr``)
-       through the port check, the bank arbiter and the request mux to
-       ``req_out`` within the cycle, so it has only the 1,042 ps that the
-       port budgets leave. The status pins of the eight cores span about
-       300 um of the bottom edge, and the wire from an outer core to the
-       arbiters takes about 100 ps. A few more gates on the path fail the
-       unit.
    * - The reduced build misses 384 MHz by 44 ps (``make synth-reduced``).
      - The path runs from ``rst_n`` to ``core_rsp_valid`` (depth 23), through
        the RAC's write of a data line whose first beat goes to the port in

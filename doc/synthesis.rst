@@ -307,10 +307,10 @@ from ``make synth-unit UNIT=...`` for the units.
      - +10
      - ``make synth-unit UNIT=bd_wbb``
    * - ``bd_core_ingress``
-     - 106,010
+     - 106,433
      - 25,156
      - 0
-     - +20
+     - +23
      - ``make synth-unit UNIT=bd_core_ingress``
    * - ``bd_core_egress``
      - 106,947
@@ -430,8 +430,8 @@ or three threads (``PNR_THREADS``). Figures are for the routed design with
 extracted parasitics, and cells leave out fillers, taps and decaps. The last
 column names the commit that the layout was made at. The RTL is the same at
 every one of these commits, that of the merge of ``main`` at ``33033dd``,
-but for ``bd_core_ingress``, whose snoop response queues were changed at
-``3ca1d99`` as described below.
+but for ``bd_core_ingress``, whose RTL was changed at ``3ca1d99`` and
+``4bdd24f`` as described below.
 
 .. list-table::
    :header-rows: 1
@@ -491,14 +491,14 @@ but for ``bd_core_ingress``, whose snoop response queues were changed at
      - 29,952
      - ac405e5
    * - ``bd_core_ingress``
-     - +10.0
-     - +29.1
-     - +517.2
-     - +12.7
+     - +34.9
+     - +31.6
+     - +530.6
+     - +9.3
      - 0
      - 0
-     - 168,731
-     - a233375
+     - 178,566
+     - 4bdd24f
    * - ``bd_core_egress``
      - +669.1
      - +24.5
@@ -593,7 +593,7 @@ queue bypass to ``wb_out``, ``srsp_trk`` and ``srsp_fwd``, port-to-port
 paths with 1,042 ps. A layout of that RTL, which ran out of memory in its
 clock tree step, was estimated after placement at -1,318.9 ps
 (``init.fabric_open`` to ``wb_out[3].pass``, 1,578 endpoints in that
-group). Three changes cure it:
+group). These changes cure it:
 
 * The write-back passes read the queue head alone. A write-back is never
   offered from the port, so this removes paths that had no function.
@@ -602,11 +602,14 @@ group). Three changes cure it:
   the valid outputs, not the line.
 * The pins are placed core by core, in the groups given under layout
   settings.
+* Each release record of a core is compared with the port request before
+  the ID picks one, rather than after.
 
 The worst path is now the one from the tracker status (``trk_alloc.rel_addr``)
 through the port check, the bank arbiter and the request mux to ``req_out``,
-which meets by 10.0 ps at WC. It took 13,114 hold buffers in all, at a
-margin of 20 ps.
+which meets by 34.9 ps at WC. Without the last change the same layout
+settings gave +10.0 ps on that path (``a233375``). The layout took 18,931
+hold buffers, at a margin of 20 ps.
 
 Equivalence
 -----------

@@ -35,13 +35,6 @@ Targets and tests
      - It changed with the GrantAck taken before the fill and again with the
        shared compares of the release engines. The time left did not cover a
        layout of its 275,320 cells.
-   * - ``bd_core_ingress`` fails sign-off (``make pnr-bd_core_ingress``).
-     - One layout on the current RTL routes with no DRC violation but misses
-       setup at WC by 651.8 ps and hold by 2.7 ps at WC and 4.0 ps at BC.
-       Its synthesis meets by 13 ps, so the layout loses the margin, and the
-       paths have not been analysed. A layout of ``bd_core_ingress`` on the
-       earlier RTL, in one timing mode for both corners, was stopped after its
-       clock tree took 30,622 hold buffers.
    * - Neither whole build is laid out.
      - At 878,302 and 829,065 cells each is far past the size the flow
        takes whole, so layout runs unit by unit.

@@ -1,0 +1,7 @@
+# The die is set by the 14,656 pins, not by the cells: at 0.13 um of
+# edge a pin, two M4 or M5 tracks apart with room to spare, they need a
+# side of 480 um. The cells and the eight regfiles then fill some 18% of
+# the core.
+export CORE_UTILIZATION =
+export DIE_AREA ?= 0 0 480 480
+export CORE_AREA ?= 1 1 479 479

@@ -5,3 +5,8 @@
 export CORE_UTILIZATION =
 export DIE_AREA ?= 0 0 480 480
 export CORE_AREA ?= 1 1 479 479
+
+# The macro placer spent over ten minutes on the flat netlist without
+# placing the eight regfiles of the snoop data buffer, so they are placed
+# by a script.
+export MACRO_PLACEMENT_TCL = $(PNR_CONFIG_DIR)/macros_bd_tracker.tcl

@@ -1,0 +1,22 @@
+# snoop data buffer: the eight regfiles in one row across the middle of the
+# die, pins to the west, with room for the pin wires between them
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+set macros {}
+foreach inst [$block getInsts] {
+  if { [[$inst getMaster] isBlock] } {
+    lappend macros [list [$inst getName] $inst]
+  }
+}
+
+# on the site and row grid of the core, which starts at 1 um
+set x 170.02
+set y 225.91
+foreach pair [lsort -index 0 $macros] {
+  set inst [lindex $pair 1]
+  $inst setOrient R0
+  $inst setOrigin [expr { round($x * $dbu) }] [expr { round($y * $dbu) }]
+  $inst setPlacementStatus FIRM
+  puts "placed [$inst getName] at $x $y"
+  set x [expr { $x + 18.414 }]
+}

@@ -10,3 +10,9 @@ export CORE_AREA ?= 1 1 479 479
 # placing the eight regfiles of the snoop data buffer, so they are placed
 # by a script.
 export MACRO_PLACEMENT_TCL = $(PNR_CONFIG_DIR)/macros_bd_tracker.tcl
+
+# Timing-driven global placement sized the design again at each pass and
+# was stopped for memory after 21 minutes, at 5.9 GB, so it is off. Repair
+# after placement, after the clock tree and after global routing still
+# times the design.
+export GPL_TIMING_DRIVEN = 0

@@ -81,6 +81,11 @@ if {[info exists ::env(SYNTH_PARAMS)]} {
   }
 }
 read_rtl {*}$options {*}$sources
+
+# modules kept whole, for an equivalence check in parts
+if {[info exists ::env(SYNTH_KEEP)] && [string trim $::env(SYNTH_KEEP)] ne ""} {
+  set_keep_hierarchy -ports {*}$::env(SYNTH_KEEP)
+}
 read_sdc [setting SYNTH_SDC]
 
 synthesize -stages $out/stages

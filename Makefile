@@ -69,10 +69,11 @@ EQ_SYNTH ?= 1
 # defaults (NUM_ERR_SRC is ERR_BANK0 + NUM_BANKS there)
 PARAMS_bd_regs := NUM_ERR_SRC=14
 
-# $(1) top, $(2) file list, $(3) folder, $(4) "any" to pass a missed clock
+# $(1) top, $(2) file list, $(3) folder, $(4) "any" to pass a missed clock or
+# "parts" to pass any summary, $(5) modules kept whole
 synthesize = @echo "synthesis of $(1) from $(2) in $(3)"; mkdir -p $(3) && \
 	SYNTH_TOP=$(1) SYNTH_FILES=$(2) SYNTH_OUT=$(3) SYNTH_SDC=$(SYN_SDC) \
-	SYNTH_PARAMS='$(PARAMS_$(1))' \
+	SYNTH_PARAMS='$(PARAMS_$(1))' SYNTH_KEEP='$(5)' \
 	SYNTH_LIBS='$(ASAP7_WC_LIBS)' SYNTH_MACRO_LIBS='$(MACRO_LIBS)' \
 	SYNTH_LEFS='$(ASAP7_TECH_LEF) $(ASAP7_SC_LEF) $(MACRO_LEFS)' \
 	SYNTH_RC_FILE=$(ASAP7_RC) SYNTH_DONT_USE='$(ASAP7_DONT_USE)' \
@@ -80,7 +81,8 @@ synthesize = @echo "synthesis of $(1) from $(2) in $(3)"; mkdir -p $(3) && \
 	$(SYNTH_CMD) > $(3)/synth.log 2>&1 || { tail -n 20 $(3)/synth.log; exit 1; }; \
 	$(SYNTH_SUMMARY) $(3) --log $(3)/synth.log > $(3)/summary.txt; \
 	status=$$?; cat $(3)/summary.txt; \
-	if [ $$status -eq 2 ] && [ "$(4)" = any ]; then status=0; fi; exit $$status
+	if [ $$status -eq 2 ] && [ "$(4)" = any ]; then status=0; fi; \
+	if [ "$(4)" = parts ]; then status=0; fi; exit $$status
 
 .PHONY: synth synth-full synth-reduced synth-unit synth-units pnr
 
@@ -125,9 +127,17 @@ signoff-%:
 # equivalence of each unit's synthesized and routed netlists with its RTL
 EQ_BUILD := $(BUILD)/eq
 routed_netlist = $(PNR_BUILD)/$(1)/results/asap7/$(1)/base/6_final.v
+# $(1) unit, $(2) netlist, $(3) folder, $(4) synthesis stages if not the unit's own
 equivalence = EQ_FILES=$(RTL_FULL) EQ_PARAMS='$(PARAMS_$(1))' EQ_LIBS='$(ASAP7_WC_LIBS)' \
 	EQ_MACRO_LIBS='$(MACRO_LIBS)' EQ_THREADS=$(SYNTH_THREADS) \
-	$(EQ_CMD) $(1) $(2) $(SYN_BUILD)/$(1)/stages $(3)
+	$(EQ_CMD) $(1) $(2) $(or $(4),$(SYN_BUILD)/$(1)/stages) $(3)
+
+# A unit too large to check whole is checked in parts. Its synthesis keeps
+# the modules listed here, each is checked against its own RTL, and the rest
+# against the RTL with these modules as black boxes. The summary of such a
+# synthesis cannot read the reports of the kept modules and is not checked.
+EQ_PARTS_bd_tracker := bd_trk_entry bd_trk_release bd_trk_snoop bd_trk_srsp \
+	bd_trk_pass bd_trk_age bd_trk_lookup
 
 .PHONY: equiv equiv-routed
 
@@ -138,6 +148,10 @@ equiv-routed: $(addprefix equiv-routed-,$(EQ_UNITS))
 equiv-synth-%:
 	$(if $(filter 1,$(EQ_SYNTH)),$(call synthesize,$*,$(RTL_FULL),$(SYN_BUILD)/$*,any))
 	$(call equivalence,$*,$(SYN_BUILD)/$*/$*.v,$(EQ_BUILD)/$*/synth)
+
+equiv-parts-%:
+	$(if $(filter 1,$(EQ_SYNTH)),$(call synthesize,$*,$(RTL_FULL),$(SYN_BUILD)/$*_parts,parts,$(EQ_PARTS_$*)))
+	EQ_PARTS='$(EQ_PARTS_$*)' $(call equivalence,$*,$(SYN_BUILD)/$*_parts/$*.v,$(EQ_BUILD)/$*/parts,$(SYN_BUILD)/$*_parts/stages)
 
 # the routed netlist is compared against the synthesis that the layout used
 equiv-routed-%:

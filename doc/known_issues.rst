@@ -33,9 +33,13 @@ Targets and tests
        is met before detailed routing. Placing the directory regfiles by
        hand is the next step. The hold miss at BC of the earlier layout is
        cured by a timing mode for each corner.
-   * - ``bd_tracker`` is not laid out on the current RTL (``make pnr``).
-     - It changed with the GrantAck taken before the fill, and the time left
-       did not cover a layout of 290,000 cells.
+   * - ``bd_tracker`` is not laid out on the current RTL
+       (``make pnr-bd_tracker``).
+     - One layout of the RTL at ``2006111`` was stopped in the clock tree
+       step when the time ran out. On a machine shared with other layouts,
+       global placement took 27 minutes. Before repair after the clock
+       tree, setup at WC was missed by 1,588.9 ps on 6,905 ends, among them
+       the lookup outputs, which synthesis meets by 25 ps.
    * - ``bd_core_ingress`` fails sign-off (``make pnr-bd_core_ingress``).
      - One layout on the current RTL routes with no DRC violation but misses
        setup at WC by 651.8 ps and hold by 2.7 ps at WC and 4.0 ps at BC.
@@ -52,10 +56,15 @@ Targets and tests
    * - Neither whole build is laid out.
      - At 878,453 and 827,043 cells each is far past the size the flow
        takes whole, so layout runs unit by unit.
-   * - Equivalence of ``bd_tracker`` is not proved (``make equiv``).
-     - The check of its 268,206 cells gave no answer in 46 minutes on one
-       thread before the merge, nor in 15 minutes on the current RTL. It
-       needs more threads, or the unit checked in parts.
+   * - The flat netlist of ``bd_tracker``, which layout takes, is not
+       proved equal to its RTL (``make equiv-synth-bd_tracker``).
+     - Its check gave no answer in 46 minutes on one thread before the merge,
+       in 15 minutes on the current RTL, nor in 31 minutes on three threads,
+       when it was stopped because the machine had run out of memory. The
+       unit is proved equal in parts (``make equiv-parts-bd_tracker``), but
+       on a synthesis of its own that keeps the parts whole, with 406,372
+       cells against 289,559. Laying out that netlist, or proving the flat
+       one equal to it, would close the gap.
 
 Design weaknesses
 -----------------

@@ -78,6 +78,11 @@ Make targets
      - equivalence of each routed netlist with its RTL
        (``make equiv-routed-UNIT`` for one)
      - ``build/eq/UNIT/routed``
+   * - ``make equiv-parts-UNIT``
+     - synthesis of a unit with the modules of ``EQ_PARTS_UNIT`` kept whole,
+       and equivalence of each part with its own RTL (``EQ_SYNTH=0`` as
+       above)
+     - ``build/syn/UNIT_parts``, ``build/eq/UNIT/parts``
    * - ``make gate-test``
      - a top-level test (``GATE_TEST``, ``wb_l1_victim`` by default) on the
        netlist of ``make synth-full``
@@ -198,6 +203,19 @@ routing brings.
      - a square die of 520, 416, 150, 136 and 46 um
      - set by the pins rather than the cells, at 0.11 to 0.13 um of edge a
        pin (4,767 pins in ``bd_fab_in``)
+   * - ``bd_tracker``
+     - a square die of 480 um
+     - set by its 14,656 pins at 0.13 um of edge a pin; the cells and
+       macros then fill about 18% of the core
+   * - ``bd_tracker``
+     - the eight regfiles of the snoop data buffer in one row across the
+       middle of the die, 10 um apart, pins to the west
+       (``syn/pnr/macros_bd_tracker.tcl``)
+     - the macro placer had not placed them after 11 minutes on the flat
+       netlist
+   * - ``bd_tracker``
+     - global placement without timing (``GPL_TIMING_DRIVEN = 0``)
+     - with timing, it was stopped for memory after 21 minutes at 5.9 GB
 
 The bank's pin script is read both after floorplanning
 (``IO_CONSTRAINTS``), so that the macro placer keeps clear of the pin
@@ -416,7 +434,7 @@ every one of these commits, that of the merge of ``main`` at ``33033dd``.
      - -
      - -
      - -
-     - not run
+     - c715f3d, stopped in the clock tree step
    * - ``bd_rac``
      - +39.8
      - +42.2
@@ -499,6 +517,49 @@ every one of these commits, that of the merge of ``main`` at ``33033dd``.
      - 1,093
      - ac405e5
 
+``bd_tracker`` was laid out from the flat netlist of the RTL at
+``2006111`` with the settings of ``syn/pnr/bd_tracker.mk`` at ``c715f3d``,
+and stopped in the clock tree step when the time ran out. It was started
+by ``make pnr-bd_tracker``. When the macro placer and then timing-driven
+global placement had to be stopped, the flow was taken up again from the
+last finished step with the settings that replace them, which leave the
+earlier steps unchanged. The steps took much longer than on a free
+machine, since other layouts ran beside it.
+
+.. list-table:: Layout of ``bd_tracker`` up to the clock tree
+   :header-rows: 1
+
+   * - Step
+     - Result
+     - Time (min)
+     - Peak memory (GB)
+   * - floorplan
+     - 14,656 pins, die of 480 um
+     - 2.5
+     - 2.9
+   * - global placement
+     - without timing
+     - 26.7
+     - 3.1
+   * - repair after placement
+     - 71,131 buffers in 27,767 nets, 6,920 cells resized
+     - 5.5
+     - 4.9
+   * - detailed placement
+     - legal
+     - 4.2
+     - 4.7
+   * - clock tree
+     - 1,284 buffers, 9 levels, for 20,976 sinks; setup missed by
+       1,588.9 ps on 6,905 ends in the WC mode before repair
+     - stopped
+     - -
+
+The worst ends after the clock tree are entry registers and the lookup
+outputs (``lookup[3].trk_owner``), which synthesis meets by 25 ps. The
+cells are spread over a die that the pins set, and each lookup compares
+its address with all 64 entries. The paths have not been analysed.
+
 ``bd_bank`` fails sign-off on the router alone. Four layouts were made, two
 of them on the current RTL, and each left router DRC violations at the pin
 edges of the directory regfiles (``fakeregfile_128x64``), on M4. The macro
@@ -557,7 +618,8 @@ with one AND gate changed to an OR gate was found not equivalent.
      - equal
      - not run, the unit does not route
    * - ``bd_tracker``
-     - no answer, stopped
+     - no answer, stopped; equal in parts
+       (``make equiv-parts-bd_tracker``)
      - not run
    * - ``bd_rac``
      - equal
@@ -587,6 +649,83 @@ with one AND gate changed to an OR gate was found not equivalent.
      - equal
      - equal
 
+``bd_tracker`` is checked in parts, since the check of its flat netlist
+has never given an answer: not in 46 minutes on one thread before the
+merge, nor in 15 minutes on the current RTL, nor in 31 minutes on three
+threads, after which it was stopped because the machine had run out of
+memory. ``make equiv-parts-bd_tracker`` synthesizes the unit again with the
+modules of ``EQ_PARTS_bd_tracker`` kept whole, so that each is built once
+for all its instances. The rest of the unit is checked against its RTL with
+these modules as black boxes, whose outputs are free there and whose inputs
+are compared. Each kept module is then checked against its own RTL,
+``bd_trk_release`` once for each value of ``BANK``.
+
+.. list-table:: Parts of ``bd_tracker`` (``make equiv-parts-bd_tracker``, RTL at ``2006111``)
+   :header-rows: 1
+
+   * - Part
+     - Instances
+     - Cells
+     - Registers
+     - Result
+     - Time (s)
+   * - rest of the unit, parts as black boxes
+     - 1
+     - 102,988
+     - 868
+     - equal
+     - 114
+   * - ``bd_trk_entry``
+     - 64
+     - 1,138
+     - 196
+     - equal
+     - 8
+   * - ``bd_trk_lookup``
+     - 4
+     - 18,556
+     - 0
+     - equal
+     - 114
+   * - ``bd_trk_release``, ``BANK`` 0, 1, 2, 3
+     - 1 each
+     - 23,884 to 23,969
+     - 257
+     - equal
+     - 485 to 637
+   * - ``bd_trk_pass``
+     - 1
+     - 22,285
+     - 2,610
+     - equal
+     - 596
+   * - ``bd_trk_age``
+     - 1
+     - 17,408
+     - 3,160
+     - equal
+     - 24
+   * - ``bd_trk_snoop``
+     - 1
+     - 6,024
+     - 397
+     - equal
+     - 30
+   * - ``bd_trk_srsp``
+     - 1
+     - 14,940
+     - 366
+     - equal
+     - 104
+
+The kept borders cost area, since no logic is shared or optimised across
+them: this synthesis has 406,372 cells and 20,973 registers against the
+289,559 and 20,960 of the flat one, and meets the clock by 12 ps by its
+estimate. The layout takes the flat netlist of ``make synth-unit
+UNIT=bd_tracker``, which is therefore not proved equal to the RTL. A netlist
+with one AND gate changed to an OR gate was found not equivalent, once in
+an entry and once in the rest of the unit.
+
 No port or point is left out of any check. Where the RTL has an x, the
 netlist may hold any value there (``golden_x: dont_care``). The x points
 below are the only ones, with the units that have them.
@@ -602,7 +741,8 @@ below are the only ones, with the units that have them.
      - no input reaches it
    * - a bit picked from a vector by an index that cannot pass its end,
        which the reference writes as a shift that gives x past the end
-       (``rsp_full`` by core number in the bank)
+       (``rsp_full`` by core number in the bank, a bit of a core vector
+       by the snoop response being checked in ``bd_trk_srsp``)
      - ``bd_bank``, ``bd_tracker``, ``bd_core_ingress``
      - the index never reaches the x
 
@@ -650,12 +790,11 @@ Not run
 -------
 
 Neither whole build has been laid out: at 878,453 and 827,043 cells each is
-far past the size the flow takes whole. ``bd_tracker`` was not laid out on
-the current RTL within the time given, so it has no routed netlist to check.
+far past the size the flow takes whole. The layout of ``bd_tracker`` was
+stopped in the clock tree step, so it has no routed netlist to check.
 ``bd_core_ingress`` was laid out once on the current RTL and fails setup at
 WC by 651.8 ps and hold by 2.7 ps at WC and 4.0 ps at BC, so its routed
 netlist is not checked either. The routed netlist of ``bd_bank``
-is not checked, because the unit does not route. The check of the
-synthesized ``bd_tracker`` gave no answer in 46 minutes on one thread before
-the merge, nor in 15 minutes on the current RTL, and was stopped. Hold is
-not timed in synthesis.
+is not checked, because the unit does not route. The flat netlist of
+``bd_tracker`` is not proved equal to its RTL, and the unit is proved only
+in parts, on a synthesis of its own. Hold is not timed in synthesis.

@@ -523,8 +523,8 @@ and stopped in the clock tree step when the time ran out. It was started
 by ``make pnr-bd_tracker``. When the macro placer and then timing-driven
 global placement had to be stopped, the flow was taken up again from the
 last finished step with the settings that replace them, which leave the
-earlier steps unchanged. The steps took much longer than on a free
-machine, since other layouts ran beside it.
+earlier steps unchanged. Other layouts and checks ran beside it on the
+same machine.
 
 .. list-table:: Layout of ``bd_tracker`` up to the clock tree
    :header-rows: 1
@@ -550,7 +550,7 @@ machine, since other layouts ran beside it.
      - 4.2
      - 4.7
    * - clock tree
-     - 1,284 buffers, 9 levels, for 20,976 sinks; setup missed by
+     - 1,284 clock buffers, 9 levels, for 20,976 sinks; setup missed by
        1,588.9 ps on 6,905 ends in the WC mode before repair
      - stopped
      - -

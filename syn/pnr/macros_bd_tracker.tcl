@@ -9,9 +9,11 @@ foreach inst [$block getInsts] {
   }
 }
 
-# on the site and row grid of the core, which starts at 1 um
+# x on the site grid of the core, which starts at 1 um. The regfile's pins
+# lie on the M4 tracks only where its origin is a multiple of 0.048 um in
+# y: at 225.91 um the router found no access to 1,482 of them.
 set x 170.02
-set y 225.91
+set y 225.984
 foreach pair [lsort -index 0 $macros] {
   set inst [lindex $pair 1]
   $inst setOrient R0

@@ -35,11 +35,14 @@ Targets and tests
        cured by a timing mode for each corner.
    * - ``bd_tracker`` is not laid out on the current RTL
        (``make pnr-bd_tracker``).
-     - One layout of the RTL at ``2006111`` was stopped in the clock tree
-       step when the time ran out. On a machine shared with other layouts,
-       global placement took 27 minutes. Before repair after the clock
-       tree, setup at WC was missed by 1,588.9 ps on 6,905 ends, among them
-       the lookup outputs, which synthesis meets by 25 ps.
+     - One layout of the RTL at ``2006111`` stops at global routing, where
+       the router found no access to 1,482 pins of the regfiles that the
+       macro script had set off the M4 tracks. The script now puts them on
+       the tracks, but the time left did not cover another layout. After
+       the clock tree and its repair, setup at WC is missed by 1,128.9 ps
+       on 4,651 ends, the worst at the lookup outputs, which synthesis meets
+       by 25 ps. The tracker is unlikely to sign off on this die without
+       work on those paths.
    * - ``bd_core_ingress`` fails sign-off (``make pnr-bd_core_ingress``).
      - One layout on the current RTL routes with no DRC violation but misses
        setup at WC by 651.8 ps and hold by 2.7 ps at WC and 4.0 ps at BC.

@@ -434,7 +434,7 @@ every one of these commits, that of the merge of ``main`` at ``33033dd``.
      - -
      - -
      - -
-     - c715f3d, stopped in the clock tree step
+     - c715f3d, stops at global routing
    * - ``bd_rac``
      - +39.8
      - +42.2
@@ -519,14 +519,16 @@ every one of these commits, that of the merge of ``main`` at ``33033dd``.
 
 ``bd_tracker`` was laid out from the flat netlist of the RTL at
 ``2006111`` with the settings of ``syn/pnr/bd_tracker.mk`` at ``c715f3d``,
-and stopped in the clock tree step when the time ran out. It was started
-by ``make pnr-bd_tracker``. When the macro placer and then timing-driven
+and stopped at global routing. The router found no access to 1,482 pins of
+the regfiles, whose origins the macro script had set off the M4 tracks.
+``45a9fac`` puts them on the tracks, and has not been laid out. The layout
+was started by ``make pnr-bd_tracker``. When the macro placer and then timing-driven
 global placement had to be stopped, the flow was taken up again from the
 last finished step with the settings that replace them, which leave the
 earlier steps unchanged. Other layouts and checks ran beside it on the
 same machine.
 
-.. list-table:: Layout of ``bd_tracker`` up to the clock tree
+.. list-table:: Layout of ``bd_tracker`` up to global routing
    :header-rows: 1
 
    * - Step
@@ -549,16 +551,23 @@ same machine.
      - legal
      - 4.2
      - 4.7
-   * - clock tree
-     - 1,284 clock buffers, 9 levels, for 20,976 sinks; setup missed by
-       1,588.9 ps on 6,905 ends in the WC mode before repair
-     - stopped
-     - -
+   * - clock tree and repair
+     - 1,284 clock buffers, 9 levels, for 20,976 sinks; setup at WC missed
+       by 1,588.9 ps on 6,905 ends before repair and by 1,128.9 ps on 4,651
+       ends after it (total -1,665.7 ns); hold met in both modes after 60
+       hold buffers
+     - 17.7
+     - 7.7
+   * - global routing
+     - stopped, no access to 1,482 regfile pins (``DRT-0073``)
+     - 0.1
+     - 1.2
 
-The worst ends after the clock tree are entry registers and the lookup
-outputs (``lookup[3].trk_owner``), which synthesis meets by 25 ps. The
-cells are spread over a die that the pins set, and each lookup compares
-its address with all 64 entries. The paths have not been analysed.
+Setup is timed with the placement's estimate of the wires. The worst ends
+after the clock tree are the lookup outputs (``lookup[3].trk_owner``),
+which synthesis meets by 25 ps, and entry registers. The cells are spread
+over a die that the pins set, and each lookup compares its address with
+all 64 entries. The paths have not been analysed.
 
 ``bd_bank`` fails sign-off on the router alone. Four layouts were made, two
 of them on the current RTL, and each left router DRC violations at the pin
@@ -790,8 +799,8 @@ Not run
 -------
 
 Neither whole build has been laid out: at 878,453 and 827,043 cells each is
-far past the size the flow takes whole. The layout of ``bd_tracker`` was
-stopped in the clock tree step, so it has no routed netlist to check.
+far past the size the flow takes whole. The layout of ``bd_tracker``
+stops at global routing, so it has no routed netlist to check.
 ``bd_core_ingress`` was laid out once on the current RTL and fails setup at
 WC by 651.8 ps and hold by 2.7 ps at WC and 4.0 ps at BC, so its routed
 netlist is not checked either. The routed netlist of ``bd_bank``

@@ -11,8 +11,8 @@ export CORE_AREA ?= 1 1 479 479
 # by a script.
 export MACRO_PLACEMENT_TCL = $(PNR_CONFIG_DIR)/macros_bd_tracker.tcl
 
-# Timing-driven global placement sized the design again at each pass and
-# was stopped for memory after 21 minutes, at 5.9 GB, so it is off. Repair
-# after placement, after the clock tree and after global routing still
-# times the design.
+# Timing-driven global placement repairs the design at several points on
+# its way and was killed for memory after 21 minutes, at 5.9 GB, so it is
+# off. Repair after placement, after the clock tree and after global
+# routing still times the design.
 export GPL_TIMING_DRIVEN = 0

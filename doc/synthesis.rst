@@ -730,7 +730,8 @@ are compared. Each kept module is then checked against its own RTL,
 The kept borders cost area, since no logic is shared or optimised across
 them: this synthesis has 406,372 cells and 20,973 registers against the
 289,559 and 20,960 of the flat one, and meets the clock by 12 ps by its
-estimate. The layout takes the flat netlist of ``make synth-unit
+estimate. A second run of the whole target gave the same netlist and the
+same results. The layout takes the flat netlist of ``make synth-unit
 UNIT=bd_tracker``, which is therefore not proved equal to the RTL. A netlist
 with one AND gate changed to an OR gate was found not equivalent, once in
 an entry and once in the rest of the unit.

@@ -31,17 +31,29 @@ Targets and tests
        edge. The router warns of them but counts no DRC violation, because
        nothing abuts the bank in its own layout. No layout yet places a
        block against the bank, as neither whole build is laid out.
-   * - ``bd_tracker`` is not laid out on the current RTL (``make pnr``).
-     - It changed with the GrantAck taken before the fill and again with the
-       shared compares of the release engines. The time left did not cover a
-       layout of its 275,320 cells.
+   * - ``bd_tracker`` is not laid out on the current RTL
+       (``make pnr-bd_tracker``).
+     - One layout of the RTL before the shared release compares
+       (``2006111``) stops at global routing, where
+       the router found no access to 1,482 pins of the regfiles that the
+       macro script had set off the M4 tracks. The script now puts them on
+       the tracks, but the time left did not cover another layout. After
+       the clock tree and its repair, setup at WC is missed by 1,128.9 ps
+       on 4,651 ends, the worst at the lookup outputs, which synthesis meets
+       by 25 ps. The tracker is unlikely to sign off on this die without
+       work on those paths.
    * - Neither whole build is laid out.
      - At 878,302 and 829,065 cells each is far past the size the flow
        takes whole, so layout runs unit by unit.
-   * - Equivalence of ``bd_tracker`` is not proved (``make equiv``).
-     - The check of its 268,206 cells gave no answer in 46 minutes on one
-       thread before the merge, nor in 15 minutes on the current RTL. It
-       needs more threads, or the unit checked in parts.
+   * - The flat netlist of ``bd_tracker``, which layout takes, is not
+       proved equal to its RTL (``make equiv-synth-bd_tracker``).
+     - Its check gave no answer in 46 minutes on one thread before the merge,
+       in 15 minutes on the current RTL, nor in 31 minutes on three threads,
+       when it was stopped because the machine had run out of memory. The
+       unit is proved equal in parts (``make equiv-parts-bd_tracker``), but
+       on a synthesis of its own that keeps the parts whole, with 406,372
+       cells against 289,559. Laying out that netlist, or proving the flat
+       one equal to it, would close the gap.
 
 Design weaknesses
 -----------------

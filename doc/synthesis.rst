@@ -78,6 +78,11 @@ Make targets
      - equivalence of each routed netlist with its RTL
        (``make equiv-routed-UNIT`` for one)
      - ``build/eq/UNIT/routed``
+   * - ``make equiv-parts-UNIT``
+     - synthesis of a unit with the modules of ``EQ_PARTS_UNIT`` kept whole,
+       and equivalence of each part with its own RTL (``EQ_SYNTH=0`` as
+       above)
+     - ``build/syn/UNIT_parts``, ``build/eq/UNIT/parts``
    * - ``make gate-test``
      - a top-level test (``GATE_TEST``, ``wb_l1_victim`` by default) on the
        netlist of ``make synth-full``
@@ -214,6 +219,19 @@ routing brings.
    * - ``bd_core_ingress``
      - hold repaired with a margin of 20 ps (``HOLD_SLACK_MARGIN``)
      - with 10 ps hold was 4.0 ps short at BC after routing
+   * - ``bd_tracker``
+     - a square die of 480 um
+     - set by its 14,656 pins at 0.13 um of edge a pin; the cells and
+       macros then fill about 18% of the core
+   * - ``bd_tracker``
+     - the eight regfiles of the snoop data buffer in one row across the
+       middle of the die, 10 um apart, pins to the west
+       (``syn/pnr/macros_bd_tracker.tcl``)
+     - the macro placer had not placed them after 11 minutes on the flat
+       netlist
+   * - ``bd_tracker``
+     - global placement without timing (``GPL_TIMING_DRIVEN = 0``)
+     - with timing, it was stopped for memory after 21 minutes at 5.9 GB
 
 The bank's pin script is read both after floorplanning
 (``IO_CONSTRAINTS``) and just before pin placement
@@ -482,7 +500,7 @@ but for ``bd_core_ingress``, whose RTL was changed at ``3ca1d99`` and
      - -
      - -
      - -
-     - not run
+     - c715f3d, stops at global routing
    * - ``bd_rac``
      - +39.8
      - +42.2
@@ -586,6 +604,58 @@ neighbouring pins. A routing blockage on M5 over each pin column, and on M4
 from the straps' ends to the obstruction, leaves only access on M4 from the
 channel, and the layout routes with no violation.
 
+``bd_tracker`` was laid out from the flat netlist of the RTL at
+``2006111`` with the settings of ``syn/pnr/bd_tracker.mk`` at ``c715f3d``,
+and stopped at global routing. The router found no access to 1,482 pins of
+the regfiles, whose origins the macro script had set off the M4 tracks.
+``45a9fac`` puts them on the tracks, and has not been laid out. The layout
+was started by ``make pnr-bd_tracker``. When the macro placer and then timing-driven
+global placement had to be stopped, the flow was taken up again from the
+last finished step with the settings that replace them, which leave the
+earlier steps unchanged. Other layouts and checks ran beside it on the
+same machine.
+
+.. list-table:: Layout of ``bd_tracker`` up to global routing
+   :header-rows: 1
+
+   * - Step
+     - Result
+     - Time (min)
+     - Peak memory (GB)
+   * - floorplan
+     - 14,656 pins, die of 480 um
+     - 2.5
+     - 2.9
+   * - global placement
+     - without timing
+     - 26.7
+     - 3.1
+   * - repair after placement
+     - 71,131 buffers in 27,767 nets, 6,920 cells resized
+     - 5.5
+     - 4.9
+   * - detailed placement
+     - legal
+     - 4.2
+     - 4.7
+   * - clock tree and repair
+     - 1,284 clock buffers, 9 levels, for 20,976 sinks; setup at WC missed
+       by 1,588.9 ps on 6,905 ends before repair and by 1,128.9 ps on 4,651
+       ends after it (total -1,665.7 ns); hold met in both modes after 60
+       hold buffers
+     - 17.7
+     - 7.7
+   * - global routing
+     - stopped, no access to 1,482 regfile pins (``DRT-0073``)
+     - 0.1
+     - 1.2
+
+Setup is timed with the placement's estimate of the wires. The worst ends
+after the clock tree are the lookup outputs (``lookup[3].trk_owner``),
+which synthesis meets by 25 ps, and entry registers. The cells are spread
+over a die that the pins set, and each lookup compares its address with
+all 64 entries. The paths have not been analysed.
+
 .. list-table:: Layouts of ``bd_bank``
    :header-rows: 1
 
@@ -674,7 +744,8 @@ with one AND gate changed to an OR gate was found not equivalent.
      - equal
      - equal
    * - ``bd_tracker``
-     - no answer, stopped
+     - no answer, stopped; equal in parts
+       (``make equiv-parts-bd_tracker``)
      - not run
    * - ``bd_rac``
      - equal
@@ -704,6 +775,84 @@ with one AND gate changed to an OR gate was found not equivalent.
      - equal
      - equal
 
+``bd_tracker`` is checked in parts, since the check of its flat netlist
+has never given an answer: not in 46 minutes on one thread before the
+merge, nor in 15 minutes on the current RTL, nor in 31 minutes on three
+threads, after which it was stopped because the machine had run out of
+memory. ``make equiv-parts-bd_tracker`` synthesizes the unit again with the
+modules of ``EQ_PARTS_bd_tracker`` kept whole, so that each is built once
+for all its instances. The rest of the unit is checked against its RTL with
+these modules as black boxes, whose outputs are free there and whose inputs
+are compared. Each kept module is then checked against its own RTL,
+``bd_trk_release`` once for each value of ``BANK``.
+
+.. list-table:: Parts of ``bd_tracker`` (``make equiv-parts-bd_tracker``, RTL at ``2006111``)
+   :header-rows: 1
+
+   * - Part
+     - Instances
+     - Cells
+     - Registers
+     - Result
+     - Time (s)
+   * - rest of the unit, parts as black boxes
+     - 1
+     - 102,988
+     - 868
+     - equal
+     - 114
+   * - ``bd_trk_entry``
+     - 64
+     - 1,138
+     - 196
+     - equal
+     - 8
+   * - ``bd_trk_lookup``
+     - 4
+     - 18,556
+     - 0
+     - equal
+     - 114
+   * - ``bd_trk_release``, ``BANK`` 0, 1, 2, 3
+     - 1 each
+     - 23,884 to 23,969
+     - 257
+     - equal
+     - 485 to 637
+   * - ``bd_trk_pass``
+     - 1
+     - 22,285
+     - 2,610
+     - equal
+     - 596
+   * - ``bd_trk_age``
+     - 1
+     - 17,408
+     - 3,160
+     - equal
+     - 24
+   * - ``bd_trk_snoop``
+     - 1
+     - 6,024
+     - 397
+     - equal
+     - 30
+   * - ``bd_trk_srsp``
+     - 1
+     - 14,940
+     - 366
+     - equal
+     - 104
+
+The kept borders cost area, since no logic is shared or optimised across
+them: this synthesis has 406,372 cells and 20,973 registers against the
+289,559 and 20,960 of the flat one, and meets the clock by 12 ps by its
+estimate. A second run of the whole target gave the same netlist and the
+same results. The layout takes the flat netlist of ``make synth-unit
+UNIT=bd_tracker``, which is therefore not proved equal to the RTL. A netlist
+with one AND gate changed to an OR gate was found not equivalent, once in
+an entry and once in the rest of the unit.
+
 No port or point is left out of any check. Where the RTL has an x, the
 netlist may hold any value there (``golden_x: dont_care``). The x points
 below are the only ones, with the units that have them.
@@ -719,7 +868,8 @@ below are the only ones, with the units that have them.
      - no input reaches it
    * - a bit picked from a vector by an index that cannot pass its end,
        which the reference writes as a shift that gives x past the end
-       (``rsp_full`` by core number in the bank)
+       (``rsp_full`` by core number in the bank, a bit of a core vector
+       by the snoop response being checked in ``bd_trk_srsp``)
      - ``bd_bank``, ``bd_tracker``, ``bd_core_ingress``
      - the index never reaches the x
 
@@ -767,9 +917,7 @@ Not run
 -------
 
 Neither whole build has been laid out: at 878,302 and 829,065 cells each is
-far past the size the flow takes whole. ``bd_tracker`` was not laid out on
-the current RTL within the time given, so it has no routed netlist to check.
-The check of the synthesized ``bd_tracker`` gave no answer in 46 minutes on
-one thread before the merge, nor in 15 minutes on the current RTL, and was
-stopped. Hold is
-not timed in synthesis.
+far past the size the flow takes whole. The layout of ``bd_tracker`` stops
+at global routing, so it has no routed netlist to check. The flat netlist of
+``bd_tracker`` is not proved equal to its RTL, and the unit is proved only in
+parts, on a synthesis of its own. Hold is not timed in synthesis.

@@ -570,8 +570,12 @@ module bd_home_model
           // An Unblock already taken means that Data got there first, and it stands.
           if (entry.txn.fwd_target == cluster && !entry.txn.fwd_answered) begin
             entry.txn.fwd_answered = 1;
-            if (!entry.txn.unblocked && !entry.txn.requester_gone && !entry.txn.granted)
+            // the requester is served the line poisoned even when a PutM has since
+            // written memory, so poisoned data is expected for the line
+            if (!entry.txn.unblocked && !entry.txn.requester_gone && !entry.txn.granted) begin
               send_lost_data(entry, addr, entry.txn.kind == MSG_GETS ? GRANT_S : GRANT_M);
+              reset_poisoned[addr] = 1;
+            end
           end
           if (entry.txn.inv_wait[cluster]) begin
             entry.txn.inv_wait[cluster] = 0;

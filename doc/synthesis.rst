@@ -398,8 +398,10 @@ Layout results
 Each unit was laid out by ``make pnr-UNIT`` from its own synthesis, with two
 or three threads (``PNR_THREADS``). Figures are for the routed design with
 extracted parasitics, and cells leave out fillers, taps and decaps. The last
-column names the commit that the layout was made at. The RTL is the same at
-every one of these commits, that of the merge of ``main`` at ``33033dd``.
+column names the commit that the layout was made at. The RTL is that of the
+merge of ``main`` at ``33033dd`` for every unit but ``bd_rac``, whose layout
+at 3366ad0 includes the change of the fill engine that lets the owner leave
+stage B without waiting for P0 (23d5f31).
 
 .. list-table::
    :header-rows: 1
@@ -432,14 +434,14 @@ every one of these commits, that of the merge of ``main`` at ``33033dd``.
      - -
      - not run
    * - ``bd_rac``
-     - +39.8
-     - +42.2
-     - +540.1
-     - +17.6
+     - +29.8
+     - +29.6
+     - +528.3
+     - +10.5
      - 0
      - 0
-     - 115,286
-     - ac405e5
+     - 113,678
+     - 3366ad0
    * - ``bd_fwd``
      - +179.3
      - +6.9
@@ -574,6 +576,11 @@ report stopped at extraction, which refuses a layout with shorts, so it
 has no figures after routing. The signed-off layout took 258 hold buffers
 after the clock tree and 7,688 after global routing.
 
+The ``bd_rac`` layout took 4,580 hold buffers after the clock tree and 2,174
+after global routing. Its worst setup path at WC runs from port to port,
+from ``evt[1].p2_valid`` to ``req_out.hdr[66]``, and its worst hold path at
+BC from ``dat_in.data[299]`` to the fill engine's pass register.
+
 Equivalence
 -----------
 
@@ -623,6 +630,10 @@ with one AND gate changed to an OR gate was found not equivalent.
    * - ``bd_reset_ctl``
      - equal
      - equal
+
+The checks of ``bd_rac`` compare the synthesized and routed netlists of its
+layout at 3366ad0 with the RTL of the same commit
+(``make equiv-synth-bd_rac EQ_SYNTH=0`` and ``make equiv-routed-bd_rac``).
 
 No port or point is left out of any check. Where the RTL has an x, the
 netlist may hold any value there (``golden_x: dont_care``). The x points

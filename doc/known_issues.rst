@@ -31,23 +31,29 @@ Targets and tests
        edge. The router warns of them but counts no DRC violation, because
        nothing abuts the bank in its own layout. No layout yet places a
        block against the bank, as neither whole build is laid out.
-   * - ``bd_tracker`` is not laid out on the current RTL (``make pnr``).
-     - It changed with the GrantAck taken before the fill, and the time left
-       did not cover a layout of 290,000 cells.
-   * - ``bd_core_ingress`` fails sign-off (``make pnr-bd_core_ingress``).
-     - One layout on the current RTL routes with no DRC violation but misses
-       setup at WC by 651.8 ps and hold by 2.7 ps at WC and 4.0 ps at BC.
-       Its synthesis meets by 13 ps, so the layout loses the margin, and the
-       paths have not been analysed. A layout of ``bd_core_ingress`` on the
-       earlier RTL, in one timing mode for both corners, was stopped after its
-       clock tree took 30,622 hold buffers.
+   * - ``bd_tracker`` is not laid out on the current RTL
+       (``make pnr-bd_tracker``).
+     - One layout of the RTL before the shared release compares
+       (``2006111``) stops at global routing, where
+       the router found no access to 1,482 pins of the regfiles that the
+       macro script had set off the M4 tracks. The script now puts them on
+       the tracks, but the time left did not cover another layout. After
+       the clock tree and its repair, setup at WC is missed by 1,128.9 ps
+       on 4,651 ends, the worst at the lookup outputs, which synthesis meets
+       by 25 ps. The tracker is unlikely to sign off on this die without
+       work on those paths.
    * - Neither whole build is laid out.
      - At 878,302 and 829,065 cells each is far past the size the flow
        takes whole, so layout runs unit by unit.
-   * - Equivalence of ``bd_tracker`` is not proved (``make equiv``).
-     - The check of its 268,206 cells gave no answer in 46 minutes on one
-       thread before the merge, nor in 15 minutes on the current RTL. It
-       needs more threads, or the unit checked in parts.
+   * - The flat netlist of ``bd_tracker``, which layout takes, is not
+       proved equal to its RTL (``make equiv-synth-bd_tracker``).
+     - Its check gave no answer in 46 minutes on one thread before the merge,
+       in 15 minutes on the current RTL, nor in 31 minutes on three threads,
+       when it was stopped because the machine had run out of memory. The
+       unit is proved equal in parts (``make equiv-parts-bd_tracker``), but
+       on a synthesis of its own that keeps the parts whole, with 406,372
+       cells against 289,559. Laying out that netlist, or proving the flat
+       one equal to it, would close the gap.
 
 Design weaknesses
 -----------------
@@ -62,13 +68,17 @@ Design weaknesses
        forever.
      - The RAC has no answer timeout. The specified fabric delivers every
        message, and the testbench's faults are copies added to the traffic.
-   * - The tracker synthesized alone takes 289,559 cells and meets 384 MHz
-       by 25 ps (``make synth-unit UNIT=bd_tracker``), which is large for
-       one layout and has not been laid out.
-     - The release records add a compare of every entry's record line to each
-       of the four lookups and four release engines (about 41,000 cells).
-       Taking a GrantAck before the fill, with each record comparing its
-       bank's fill event with its line, added 25,346 cells. A few shared
+   * - The tracker synthesized alone takes 275,320 cells and meets 384 MHz
+       by 41 ps (``make synth-unit UNIT=bd_tracker``), which is still large
+       for one layout and has not been laid out.
+     - Sharing the line compares of the four release engines took 14,239
+       cells off the 289,559 of the earlier RTL. Most of the rest is work
+       that each bank needs in the same cycle. Each P1 lookup compares the
+       request, record and victim lines of all 64 entries, and the lookup's
+       proof fixes its ports and its answer. Each release engine selects its
+       token's line out of 128 and its oldest waiter out of 64. Each entry
+       selects the event of its own bank and the fill event of its record's
+       bank, and the 64 entries hold most of the registers. A few shared
        records per bank would be smaller but would make a GrantAck wait for a
        free record.
 
@@ -98,9 +108,13 @@ Verification gaps
        copy lifetime would let such a copy through. Only the reduced build's
        64-cycle sweep makes that possible, and no test does it.
    * - The rule that a line has one lock holder (or only the readers of one
-       fill) is proved only for the tracker's lookup.
-     - It also rests on the bank's P1 hold and the release engines of all 64
-       entries. ``bd_tracker_chk`` checks it at every new hold in simulation.
+       fill) is proved in parts, not on ``bd_tracker`` as a whole.
+     - The lookup, the lock fields of an entry and the release engines are
+       proved unbounded, and the bank's P1 hold and decode rules are assumed
+       (``formal.rst``, One lock holder). That a merged reader's owner holds
+       the line until the fill is proved only to depth 20, for one owner and
+       one reader, and checked in simulation by ``bd_tracker_chk`` and
+       ``bd_trk_lock_chk``, which is bound only in the top-level tests.
    * - The tracker unit testbench never sets ``rac_served``.
      - Its core stand-in sends a GrantAck only after the fill pass, so a
        GrantAck taken while the entry is missing or merged, and a release

@@ -78,6 +78,11 @@ Make targets
      - equivalence of each routed netlist with its RTL
        (``make equiv-routed-UNIT`` for one)
      - ``build/eq/UNIT/routed``
+   * - ``make equiv-parts-UNIT``
+     - synthesis of a unit with the modules of ``EQ_PARTS_UNIT`` kept whole,
+       and equivalence of each part with its own RTL (``EQ_SYNTH=0`` as
+       above)
+     - ``build/syn/UNIT_parts``, ``build/eq/UNIT/parts``
    * - ``make gate-test``
      - a top-level test (``GATE_TEST``, ``wb_l1_victim`` by default) on the
        netlist of ``make synth-full``
@@ -204,11 +209,68 @@ routing brings.
        ``bd_reset_ctl``
      - a square die of 520, 416, 150, 136 and 46 um
      - set by the pins rather than the cells, at 0.11 to 0.13 um of edge a
-       pin (4,767 pins in ``bd_fab_in``)
+       pin (4,767 pins in ``bd_fab_in``, 19,070 in ``bd_core_ingress``)
+   * - ``bd_core_ingress``
+     - pins by core (``syn/pnr/pins_bd_core_ingress.tcl``), each group on a
+       stretch of the perimeter in proportion to its pins
+     - left to itself the pin placer puts the same bit of every core's
+       snoop response buses together, and each core's logic is spread over
+       the die
+   * - ``bd_core_ingress``
+     - hold repaired with a margin of 20 ps (``HOLD_SLACK_MARGIN``)
+     - with 10 ps hold was 4.0 ps short at BC after routing
+   * - ``bd_tracker``
+     - a square die of 480 um
+     - set by its 14,656 pins at 0.13 um of edge a pin; the cells and
+       macros then fill about 18% of the core
+   * - ``bd_tracker``
+     - the eight regfiles of the snoop data buffer in one row across the
+       middle of the die, 10 um apart, pins to the west
+       (``syn/pnr/macros_bd_tracker.tcl``)
+     - the macro placer had not placed them after 11 minutes on the flat
+       netlist
+   * - ``bd_tracker``
+     - global placement without timing (``GPL_TIMING_DRIVEN = 0``)
+     - with timing, it was stopped for memory after 21 minutes at 5.9 GB
 
 The bank's pin script is read both after floorplanning
 (``IO_CONSTRAINTS``) and just before pin placement
-(``PRE_IO_PLACEMENT_TCL``).
+(``PRE_IO_PLACEMENT_TCL``). The pin script of ``bd_core_ingress`` is read
+at the same two points.
+
+.. list-table:: Pin groups of ``bd_core_ingress``
+   :header-rows: 1
+
+   * - Group
+     - Pins
+     - Place
+   * - tracker status of each core (``trk_alloc.rel_addr``, ``busy``,
+       ``await_ack``, ``rel_main``), ``trk_alloc.valid`` and
+       ``core_req_ready``
+     - 346 a core
+     - bottom edge, cores 0 to 3 left and 4 to 7 right of the bank
+       request outputs, one pin every 0.1 um
+   * - ``req_out`` and ``init.ports_open``
+     - 201
+     - middle of the bottom edge
+   * - request inputs (``core_req_*``) and ``trk_alloc.req``
+     - 100 a core
+     - bottom edge, outside the tracker status
+   * - snoop response inputs (``core_srsp_*``), ``srsp_trk`` and
+       ``srsp_fwd``
+     - 1,462 a core
+     - cores 4 to 7 from the lower right corner up the right edge, cores 3
+       to 0 from the top left corner down the left edge
+   * - ``wb_out``, ``evt``, ``err``, the other ``init`` inputs, ``clk``
+       and ``rst_n``
+     - 3,621
+     - middle of the top edge
+
+The tracker status of a core is compared with the request in its port
+register, and the result passes the bank arbiter and the request mux to
+``req_out`` within the cycle. That port-to-port path has only the 1,042 ps
+that the two port budgets leave, so the status groups are packed round the
+bank request outputs.
 
 Synthesis results
 -----------------
@@ -246,11 +308,17 @@ from ``make synth-unit UNIT=...`` for the units.
      - +1
      - ``make synth-unit UNIT=bd_bank``
    * - ``bd_tracker``
+     - 275,320
+     - 20,960
+     - 8
+     - +41
+     - ``make synth-unit UNIT=bd_tracker``
+   * - ``bd_tracker`` before the release engines shared their compares
      - 289,559
      - 20,960
      - 8
      - +25
-     - ``make synth-unit UNIT=bd_tracker``
+     - ``make synth-unit UNIT=bd_tracker`` at 62a4e4e
    * - ``bd_rac``
      - 92,085
      - 13,604
@@ -270,10 +338,10 @@ from ``make synth-unit UNIT=...`` for the units.
      - +10
      - ``make synth-unit UNIT=bd_wbb``
    * - ``bd_core_ingress``
-     - 101,705
+     - 106,433
      - 25,156
      - 0
-     - +13
+     - +23
      - ``make synth-unit UNIT=bd_core_ingress``
    * - ``bd_core_egress``
      - 106,947
@@ -381,10 +449,10 @@ missed by 283 ps and 243 ps, from ``rst_n`` to the RAC's entry states (depth
      - +131
      - 20
    * - ``bd_tracker``
-     - ``lookup[1].addr[30]``
-     - ``lookup[1].trk_owner[0]``
-     - +25
-     - 15
+     - ``lookup[0].addr[8]``
+     - ``lookup[0].trk_owner[1]``
+     - +41
+     - 18
 
 The first path of each build runs through a release engine of the
 tracker, from its registered state to the line address it loads. Depth counts
@@ -398,10 +466,12 @@ Layout results
 Each unit was laid out by ``make pnr-UNIT`` from its own synthesis, with two
 or three threads (``PNR_THREADS``). Figures are for the routed design with
 extracted parasitics, and cells leave out fillers, taps and decaps. The last
-column names the commit that the layout was made at. The RTL is that of the
-merge of ``main`` at ``33033dd`` for every unit but ``bd_rac``, whose layout
-at 3366ad0 includes the change of the fill engine that lets the owner leave
-stage B without waiting for P0 (23d5f31).
+column names the commit that the layout was made at. The RTL is the same at
+every one of these commits, that of the merge of ``main`` at ``33033dd``,
+but for ``bd_core_ingress``, whose RTL was changed at ``3ca1d99`` and
+``4bdd24f`` as described below, and ``bd_rac``, whose layout at 3366ad0
+includes the change of the fill engine that lets the owner leave stage B
+without waiting for P0 (23d5f31).
 
 .. list-table::
    :header-rows: 1
@@ -432,7 +502,7 @@ stage B without waiting for P0 (23d5f31).
      - -
      - -
      - -
-     - not run
+     - c715f3d, stops at global routing
    * - ``bd_rac``
      - +29.8
      - +29.6
@@ -461,14 +531,14 @@ stage B without waiting for P0 (23d5f31).
      - 29,952
      - ac405e5
    * - ``bd_core_ingress``
-     - -651.8
-     - -2.7
-     - +75.3
-     - -4.0
+     - +34.9
+     - +31.6
+     - +530.6
+     - +9.3
      - 0
      - 0
-     - 147,867
-     - 0f47e2a, fails
+     - 178,566
+     - 4bdd24f
    * - ``bd_core_egress``
      - +669.1
      - +24.5
@@ -536,6 +606,58 @@ neighbouring pins. A routing blockage on M5 over each pin column, and on M4
 from the straps' ends to the obstruction, leaves only access on M4 from the
 channel, and the layout routes with no violation.
 
+``bd_tracker`` was laid out from the flat netlist of the RTL at
+``2006111`` with the settings of ``syn/pnr/bd_tracker.mk`` at ``c715f3d``,
+and stopped at global routing. The router found no access to 1,482 pins of
+the regfiles, whose origins the macro script had set off the M4 tracks.
+``45a9fac`` puts them on the tracks, and has not been laid out. The layout
+was started by ``make pnr-bd_tracker``. When the macro placer and then timing-driven
+global placement had to be stopped, the flow was taken up again from the
+last finished step with the settings that replace them, which leave the
+earlier steps unchanged. Other layouts and checks ran beside it on the
+same machine.
+
+.. list-table:: Layout of ``bd_tracker`` up to global routing
+   :header-rows: 1
+
+   * - Step
+     - Result
+     - Time (min)
+     - Peak memory (GB)
+   * - floorplan
+     - 14,656 pins, die of 480 um
+     - 2.5
+     - 2.9
+   * - global placement
+     - without timing
+     - 26.7
+     - 3.1
+   * - repair after placement
+     - 71,131 buffers in 27,767 nets, 6,920 cells resized
+     - 5.5
+     - 4.9
+   * - detailed placement
+     - legal
+     - 4.2
+     - 4.7
+   * - clock tree and repair
+     - 1,284 clock buffers, 9 levels, for 20,976 sinks; setup at WC missed
+       by 1,588.9 ps on 6,905 ends before repair and by 1,128.9 ps on 4,651
+       ends after it (total -1,665.7 ns); hold met in both modes after 60
+       hold buffers
+     - 17.7
+     - 7.7
+   * - global routing
+     - stopped, no access to 1,482 regfile pins (``DRT-0073``)
+     - 0.1
+     - 1.2
+
+Setup is timed with the placement's estimate of the wires. The worst ends
+after the clock tree are the lookup outputs (``lookup[3].trk_owner``),
+which synthesis meets by 25 ps, and entry registers. The cells are spread
+over a die that the pins set, and each lookup compares its address with
+all 64 entries. The paths have not been analysed.
+
 .. list-table:: Layouts of ``bd_bank``
    :header-rows: 1
 
@@ -576,6 +698,34 @@ report stopped at extraction, which refuses a layout with shorts, so it
 has no figures after routing. The signed-off layout took 258 hold buffers
 after the clock tree and 7,688 after global routing.
 
+``bd_core_ingress`` missed setup at WC by 651.8 ps at ``0f47e2a``. Left to
+itself, the pin placer put the same bit of every core's snoop response buses
+side by side, because each write-back pass picks its bits from all eight
+cores. The control of each core's snoop response queue (``core_srsp_valid``,
+``core_srsp_op``, ``core_srsp_beat`` and ``init.fabric_open``) then drove
+loads all over the die. The worst paths ran from those inputs through the
+queue bypass to ``wb_out``, ``srsp_trk`` and ``srsp_fwd``, port-to-port
+paths with 1,042 ps. A layout of that RTL, which ran out of memory in its
+clock tree step, was estimated after placement at -1,318.9 ps
+(``init.fabric_open`` to ``wb_out[3].pass``, 1,578 endpoints in that
+group). These changes cure it:
+
+* The write-back passes read the queue head alone. A write-back is never
+  offered from the port, so this removes paths that had no function.
+* The second beat of a snoop response is merged with the first whether or
+  not it is taken. ``init.fabric_open`` and the queue space then steer only
+  the valid outputs, not the line.
+* The pins are placed core by core, in the groups given under layout
+  settings.
+* Each release record of a core is compared with the port request before
+  the ID picks one, rather than after.
+
+The worst path is now the one from the tracker status (``trk_alloc.rel_addr``)
+through the port check, the bank arbiter and the request mux to ``req_out``,
+which meets by 34.9 ps at WC. Without the last change the same layout
+settings gave +10.0 ps on that path (``a233375``). The layout took 18,931
+hold buffers, at a margin of 20 ps.
+
 The ``bd_rac`` layout took 4,580 hold buffers after the clock tree and 2,174
 after global routing. Its worst setup path at WC runs from port to port,
 from ``evt[1].p2_valid`` to ``req_out.hdr[66]``, and its worst hold path at
@@ -601,7 +751,8 @@ with one AND gate changed to an OR gate was found not equivalent.
      - equal
      - equal
    * - ``bd_tracker``
-     - no answer, stopped
+     - no answer, stopped; equal in parts
+       (``make equiv-parts-bd_tracker``)
      - not run
    * - ``bd_rac``
      - equal
@@ -614,7 +765,7 @@ with one AND gate changed to an OR gate was found not equivalent.
      - equal
    * - ``bd_core_ingress``
      - equal
-     - not run
+     - equal
    * - ``bd_core_egress``
      - equal
      - equal
@@ -635,6 +786,84 @@ The checks of ``bd_rac`` compare the synthesized and routed netlists of its
 layout at 3366ad0 with the RTL of the same commit
 (``make equiv-synth-bd_rac EQ_SYNTH=0`` and ``make equiv-routed-bd_rac``).
 
+``bd_tracker`` is checked in parts, since the check of its flat netlist
+has never given an answer: not in 46 minutes on one thread before the
+merge, nor in 15 minutes on the current RTL, nor in 31 minutes on three
+threads, after which it was stopped because the machine had run out of
+memory. ``make equiv-parts-bd_tracker`` synthesizes the unit again with the
+modules of ``EQ_PARTS_bd_tracker`` kept whole, so that each is built once
+for all its instances. The rest of the unit is checked against its RTL with
+these modules as black boxes, whose outputs are free there and whose inputs
+are compared. Each kept module is then checked against its own RTL,
+``bd_trk_release`` once for each value of ``BANK``.
+
+.. list-table:: Parts of ``bd_tracker`` (``make equiv-parts-bd_tracker``, RTL at ``2006111``)
+   :header-rows: 1
+
+   * - Part
+     - Instances
+     - Cells
+     - Registers
+     - Result
+     - Time (s)
+   * - rest of the unit, parts as black boxes
+     - 1
+     - 102,988
+     - 868
+     - equal
+     - 114
+   * - ``bd_trk_entry``
+     - 64
+     - 1,138
+     - 196
+     - equal
+     - 8
+   * - ``bd_trk_lookup``
+     - 4
+     - 18,556
+     - 0
+     - equal
+     - 114
+   * - ``bd_trk_release``, ``BANK`` 0, 1, 2, 3
+     - 1 each
+     - 23,884 to 23,969
+     - 257
+     - equal
+     - 485 to 637
+   * - ``bd_trk_pass``
+     - 1
+     - 22,285
+     - 2,610
+     - equal
+     - 596
+   * - ``bd_trk_age``
+     - 1
+     - 17,408
+     - 3,160
+     - equal
+     - 24
+   * - ``bd_trk_snoop``
+     - 1
+     - 6,024
+     - 397
+     - equal
+     - 30
+   * - ``bd_trk_srsp``
+     - 1
+     - 14,940
+     - 366
+     - equal
+     - 104
+
+The kept borders cost area, since no logic is shared or optimised across
+them: this synthesis has 406,372 cells and 20,973 registers against the
+289,559 and 20,960 of the flat one, and meets the clock by 12 ps by its
+estimate. A second run of the whole target gave the same netlist and the
+same results. The layout takes the flat netlist of ``make synth-unit
+UNIT=bd_tracker``, which is therefore not proved equal to the RTL. A netlist
+with one AND gate changed to an OR gate was found not equivalent, once in
+an entry and once in the rest of the unit.
+
 No port or point is left out of any check. Where the RTL has an x, the
 netlist may hold any value there (``golden_x: dont_care``). The x points
 below are the only ones, with the units that have them.
@@ -650,7 +879,8 @@ below are the only ones, with the units that have them.
      - no input reaches it
    * - a bit picked from a vector by an index that cannot pass its end,
        which the reference writes as a shift that gives x past the end
-       (``rsp_full`` by core number in the bank)
+       (``rsp_full`` by core number in the bank, a bit of a core vector
+       by the snoop response being checked in ``bd_trk_srsp``)
      - ``bd_bank``, ``bd_tracker``, ``bd_core_ingress``
      - the index never reaches the x
 
@@ -698,11 +928,7 @@ Not run
 -------
 
 Neither whole build has been laid out: at 878,302 and 829,065 cells each is
-far past the size the flow takes whole. ``bd_tracker`` was not laid out on
-the current RTL within the time given, so it has no routed netlist to check.
-``bd_core_ingress`` was laid out once on the current RTL and fails setup at
-WC by 651.8 ps and hold by 2.7 ps at WC and 4.0 ps at BC, so its routed
-netlist is not checked either. The check of the synthesized ``bd_tracker``
-gave no answer in 46 minutes on one thread before the merge, nor in 15
-minutes on the current RTL, and was stopped. Hold is
-not timed in synthesis.
+far past the size the flow takes whole. The layout of ``bd_tracker`` stops
+at global routing, so it has no routed netlist to check. The flat netlist of
+``bd_tracker`` is not proved equal to its RTL, and the unit is proved only in
+parts, on a synthesis of its own. Hold is not timed in synthesis.

@@ -39,6 +39,7 @@ module bd_core_ingress
 );
 
   localparam int REQ_W = $bits(core_req_t);
+  localparam int NUM_IDS = 1 << TXN_ID_W;
   localparam int NUM_ERR_SRC = 2 * NUM_CORES;
   localparam int ERR_SRC_W = $clog2(NUM_ERR_SRC);
 
@@ -56,6 +57,7 @@ module bd_core_ingress
   logic [NUM_CORES-1:0] fwd_valid;
   logic [NUM_CORES-1:0] fwd_ready;
   srsp_line_t [NUM_CORES-1:0] srsp_head;
+  srsp_line_t [NUM_CORES-1:0] wb_head;
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_if
     assign req_out[b].valid = bank_req_valid[b];
@@ -115,16 +117,23 @@ module bd_core_ingress
     trk_idx_t trk;
     logic busy;
     logic await_ack;
+    logic [NUM_IDS-1:0] rel_hit;
     logic same_id;
 
-    assign trk = {core_t'(c), port_req_q[c].id};
+    assign trk  = {core_t'(c), port_req_q[c].id};
     assign busy = trk_alloc.busy[trk];
+
+    // Each entry of the core is compared and the hit is picked by ID after, so
+    // that the ID mux is not ahead of the compare on the path to the bank requests.
+    for (genvar i = 0; i < NUM_IDS; i++) begin : g_rel
+      assign rel_hit[i] = trk_alloc.rel_main[{core_t'(c), txn_id_t'(i)}] &&
+          (trk_alloc.rel_addr[{core_t'(c), txn_id_t'(i)}] == port_req_q[c].addr);
+    end
 
     // A request for the line that its own entry's release record still holds is
     // held like one that awaits a GrantAck. The bank would take the record for the
     // request's own lock and read it as a wait for a write-back buffer entry.
-    assign await_ack = trk_alloc.await_ack[trk] ||
-        (!busy && trk_alloc.rel_main[trk] && (trk_alloc.rel_addr[trk] == port_req_q[c].addr));
+    assign await_ack = trk_alloc.await_ack[trk] || (!busy && rel_hit[port_req_q[c].id]);
     assign port_bank[c] = addr_bank(port_req_q[c].addr);
 
     // the tracker shows an entry busy only from the cycle after its request was taken
@@ -275,6 +284,7 @@ module bd_core_ingress
         .in_data(core_srsp_data[c]),
         .in_poison(core_srsp_poison[c]),
         .head(srsp_head[c]),
+        .wb_head(wb_head[c]),
         .trk_valid(trk_valid[c]),
         .trk_ready(trk_ready[c]),
         .fwd_valid(fwd_valid[c]),
@@ -290,7 +300,7 @@ module bd_core_ingress
     );
 
     for (genvar b = 0; b < NUM_BANKS; b++) begin : g_offer
-      assign wb_offer[c][b] = wb_valid[c] && (addr_bank(srsp_head[c].addr) == bank_t'(b));
+      assign wb_offer[c][b] = wb_valid[c] && (addr_bank(wb_head[c].addr) == bank_t'(b));
     end
   end
 
@@ -309,13 +319,13 @@ module bd_core_ingress
     always_comb begin
       bank_wb_pass[b] = '0;
       bank_wb_pass[b].kind = PASS_WB;
-      bank_wb_pass[b].addr = srsp_head[gnt_idx].addr;
+      bank_wb_pass[b].addr = wb_head[gnt_idx].addr;
       bank_wb_pass[b].trk = {gnt_idx, TXN_ID_W'(0)};
       bank_wb_pass[b].cores = core_vec_t'(1) << gnt_idx;
       bank_wb_pass[b].has_data = 1'b1;
       bank_wb_pass[b].dirty = 1'b1;
-      bank_wb_pass[b].poison = |srsp_head[gnt_idx].poison;
-      bank_wb_pass[b].data = srsp_head[gnt_idx].data;
+      bank_wb_pass[b].poison = |wb_head[gnt_idx].poison;
+      bank_wb_pass[b].data = wb_head[gnt_idx].data;
     end
 
     assign bank_wb_valid[b] = gnt_valid;

@@ -891,7 +891,8 @@ The netlist of ``make synth-full`` runs in the simulator with the PDK's
 RVT cell models (specify paths and timing checks off) and the behavioural
 macro models of ``dv/models``. Every register and memory starts unknown.
 The top-level test uses the testbench of the RTL tests without the
-checkers that bind into the RTL's modules.
+checkers that bind into the RTL's modules. The runs below were made on the
+netlist of the RTL at 3932922.
 
 .. list-table::
    :header-rows: 1
@@ -904,7 +905,7 @@ checkers that bind into the RTL's modules.
        L2 evicts a line that a core's stores left dirty, and the line leaves
        as a PutM to its home; checked by the testbench's models and the
        reference model
-     - passed in 4,967 cycles, as on the RTL
+     - passed in 4,994 cycles, as on the RTL
    * - ``make gate-reset``, ``power``
      - ``por_n``, ``rst_n`` and ``apb_rst_n`` asserted for 8 cycles; every
        valid and ready output, ``irq``, ``apb_pready`` and ``apb_pslverr``

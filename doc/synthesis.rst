@@ -469,7 +469,9 @@ extracted parasitics, and cells leave out fillers, taps and decaps. The last
 column names the commit that the layout was made at. The RTL is the same at
 every one of these commits, that of the merge of ``main`` at ``33033dd``,
 but for ``bd_core_ingress``, whose RTL was changed at ``3ca1d99`` and
-``4bdd24f`` as described below.
+``4bdd24f`` as described below, and ``bd_rac``, whose layout at 3366ad0
+includes the change of the fill engine that lets the owner leave stage B
+without waiting for P0 (23d5f31).
 
 .. list-table::
    :header-rows: 1
@@ -502,14 +504,14 @@ but for ``bd_core_ingress``, whose RTL was changed at ``3ca1d99`` and
      - -
      - c715f3d, stops at global routing
    * - ``bd_rac``
-     - +39.8
-     - +42.2
-     - +540.1
-     - +17.6
+     - +29.8
+     - +29.6
+     - +528.3
+     - +10.5
      - 0
      - 0
-     - 115,286
-     - ac405e5
+     - 113,678
+     - 3366ad0
    * - ``bd_fwd``
      - +179.3
      - +6.9
@@ -724,6 +726,11 @@ which meets by 34.9 ps at WC. Without the last change the same layout
 settings gave +10.0 ps on that path (``a233375``). The layout took 18,931
 hold buffers, at a margin of 20 ps.
 
+The ``bd_rac`` layout took 4,580 hold buffers after the clock tree and 2,174
+after global routing. Its worst setup path at WC runs from port to port,
+from ``evt[1].p2_valid`` to ``req_out.hdr[66]``, and its worst hold path at
+BC from ``dat_in.data[299]`` to the fill engine's pass register.
+
 Equivalence
 -----------
 
@@ -774,6 +781,10 @@ with one AND gate changed to an OR gate was found not equivalent.
    * - ``bd_reset_ctl``
      - equal
      - equal
+
+The checks of ``bd_rac`` compare the synthesized and routed netlists of its
+layout at 3366ad0 with the RTL of the same commit
+(``make equiv-synth-bd_rac EQ_SYNTH=0`` and ``make equiv-routed-bd_rac``).
 
 ``bd_tracker`` is checked in parts, since the check of its flat netlist
 has never given an answer: not in 46 minutes on one thread before the
@@ -880,7 +891,8 @@ The netlist of ``make synth-full`` runs in the simulator with the PDK's
 RVT cell models (specify paths and timing checks off) and the behavioural
 macro models of ``dv/models``. Every register and memory starts unknown.
 The top-level test uses the testbench of the RTL tests without the
-checkers that bind into the RTL's modules.
+checkers that bind into the RTL's modules. The runs below were made on the
+netlist of the RTL at 3932922.
 
 .. list-table::
    :header-rows: 1
@@ -893,7 +905,7 @@ checkers that bind into the RTL's modules.
        L2 evicts a line that a core's stores left dirty, and the line leaves
        as a PutM to its home; checked by the testbench's models and the
        reference model
-     - passed in 4,967 cycles, as on the RTL
+     - passed in 4,994 cycles, as on the RTL
    * - ``make gate-reset``, ``power``
      - ``por_n``, ``rst_n`` and ``apb_rst_n`` asserted for 8 cycles; every
        valid and ready output, ``irq``, ``apb_pready`` and ``apb_pslverr``

@@ -466,12 +466,9 @@ Layout results
 Each unit was laid out by ``make pnr-UNIT`` from its own synthesis, with two
 or three threads (``PNR_THREADS``). Figures are for the routed design with
 extracted parasitics, and cells leave out fillers, taps and decaps. The last
-column names the commit that the layout was made at. The RTL is the same at
-every one of these commits, that of the merge of ``main`` at ``33033dd``,
-but for ``bd_core_ingress``, whose RTL was changed at ``3ca1d99`` and
-``4bdd24f`` as described below, and ``bd_rac``, whose layout at 3366ad0
-includes the change of the fill engine that lets the owner leave stage B
-without waiting for P0 (23d5f31).
+column names the commit that the layout was made at. For every unit that
+signs off, its RTL files, the package and the interfaces are the same at that
+commit as in this release (``git diff COMMIT HEAD`` on them is empty).
 
 .. list-table::
    :header-rows: 1

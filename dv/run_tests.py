@@ -21,13 +21,16 @@ def read_list(path):
                 continue
             words = line.split()
             test = {"name": words[0], "seeds": [1], "known": False, "defines": [],
-                    "plusargs": [], "timeout": 600, "cfiles": [], "randinit": False}
+                    "plusargs": [], "timeout": 600, "cfiles": [], "randinit": False,
+                    "nocoverage": False}
             for word in words[1:]:
                 key, _, value = word.partition("=")
                 if key == "seeds":
                     test["seeds"] = [int(seed) for seed in value.split(",")]
                 elif key == "known":
                     test["known"] = True
+                elif key == "nocoverage":
+                    test["nocoverage"] = True
                 elif key == "randinit":
                     test["randinit"] = True
                 elif key == "define":

@@ -13,6 +13,7 @@ sys.path.insert(0, os.path.join(ROOT, "dv"))
 from run_tests import read_list  # noqa: E402
 
 CONFIG = os.path.join("dv", "coverage", "coverage.vlt")
+ASSERT_OFF = os.path.join("dv", "coverage", "bd_cov_assert_off.sv")
 BUILD_PREFIXES = ("+define+", "+incdir+", "+libext+")
 VERILATOR_FLAGS = ["--cc", "--exe", "--main", "--timing", "--assert",
                    "-Wno-fatal", "-Wno-lint", "-Wno-style",
@@ -51,6 +52,9 @@ def plan(tests):
     groups = {}
     runs = []
     for test in tests:
+        if test["nocoverage"]:
+            print(f"not in the coverage build: {test['name']} (doc/coverage.rst)")
+            continue
         folder = os.path.join("dv", "tests", test["name"])
         files = os.path.join(folder, "files.f")
         if not os.path.exists(os.path.join(ROOT, files)):
@@ -90,7 +94,7 @@ def write_makefile(path, out, groups, runs, verilator):
             handle.write("\n".join(group["build"]) + "\n")
         command = [verilator] + VERILATOR_FLAGS + [CONFIG,
             "-Mdir", os.path.join(folder, "obj"), "-f", os.path.join(folder, "build.f")]
-        command += group["cfiles"]
+        command += [ASSERT_OFF] + group["cfiles"]
         verilate, compile = f"verilate-{group['name']}", f"compile-{group['name']}"
         lines += [
             f".PHONY: {verilate} {compile}",

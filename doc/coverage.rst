@@ -9,6 +9,14 @@ points of the test plan, which are SVA cover properties in bound modules under
 ``dv/bind/``. ``make coverage`` does all of this and fails unless the merged
 figures meet the target below and every cover point is hit.
 
+The coverage build turns the concurrent assertions off and keeps the cover
+properties on (``dv/coverage/bd_cov_assert_off.sv``), because Verilator
+reports two checker properties as failed where the regression simulator
+passes them (``known_issues.rst``). The assertions are checked by
+``make test``. A test marked ``nocoverage`` in ``tests.txt`` is left out of
+the coverage build. Only ``fwd_wbb_fair`` is, because it fails under
+Verilator while it passes in ``make test``.
+
 Measured code
 -------------
 

@@ -43,16 +43,17 @@ Targets and tests
        by 25 ps. The tracker is unlikely to sign off on this die without
        work on those paths.
    * - Neither whole build is laid out.
-     - At 878,302 and 829,065 cells each is far past the size the flow
+     - At 850,837 and 797,022 cells each is far past the size the flow
        takes whole, so layout runs unit by unit.
    * - The flat netlist of ``bd_tracker``, which layout takes, is not
        proved equal to its RTL (``make equiv-synth-bd_tracker``).
      - Its check gave no answer in 46 minutes on one thread before the merge,
        in 15 minutes on the current RTL, nor in 31 minutes on three threads,
        when it was stopped because the machine had run out of memory. The
-       unit is proved equal in parts (``make equiv-parts-bd_tracker``), but
-       on a synthesis of its own that keeps the parts whole, with 406,372
-       cells against 289,559. Laying out that netlist, or proving the flat
+       unit is proved equal in parts (``make equiv-parts-bd_tracker``, all
+       eleven checks equal on the RTL of this release), but on a synthesis of
+       its own that keeps the parts whole, with 406,372 cells against the
+       flat netlist's 275,320. Laying out that netlist, or proving the flat
        one equal to it, would close the gap.
 
 Design weaknesses
@@ -91,6 +92,20 @@ Verification gaps
 
    * - Item
      - Reason
+   * - The coverage build runs with the concurrent assertions turned off
+       (``dv/coverage/bd_cov_assert_off.sv``).
+     - Under the coverage simulator two checker properties fail where the
+       simulator of record passes: ``a_free_after_read`` of
+       ``bd_core_egress_chk`` at time 195 of ``io_core_egress`` seed 1,
+       although the slot was neither read nor given back in the cycle
+       before, and ``a_fill_stable`` of ``bd_rac_chk`` in ``rac`` seeds 1 to
+       3. The testbench checks pass in both simulators. The cause has not
+       been found. The assertions run in every ``make test``.
+   * - ``fwd_wbb_fair`` is left out of the coverage build.
+     - Under the coverage simulator it reads the high entry in none of its
+       12 rounds and fails, while it passes in ``make test``. A race between
+       the testbench's blocking assignments in its bank stand-in is
+       suspected and has not been analysed.
    * - The equivalence checks say nothing of the values after reset.
      - They pair no registers and let the RTL start in whatever state
        matches the netlist. The gate-level reset runs (``make gate-reset``)

@@ -290,16 +290,16 @@ from ``make synth-unit UNIT=...`` for the units.
      - Slack (ps)
      - Target
    * - full, 1 MiB
-     - 878,302
-     - 125,451
+     - 850,837
+     - 125,452
      - 192
-     - +52
+     - +33
      - ``make synth-full``
    * - reduced, 256 KiB
-     - 829,065
+     - 797,022
      - 114,217
      - 104
-     - +54
+     - +61
      - ``make synth-reduced``
    * - ``bd_bank``
      - 44,683
@@ -424,30 +424,20 @@ missed by 283 ps and 243 ps, from ``rst_n`` to the RAC's entry states (depth
      - Slack (ps)
      - Depth
    * - full
-     - ``u_tracker.g_release[3].u_release.b_valid_q``
-     - ``u_tracker.g_release[3].u_release.b_addr_q[11]``
-     - +52
-     - 56
-   * - full
-     - ``rst_n``
-     - ``g_bank[2].u_bank.u_front.p1_dir_ram_q``
-     - +88
-     - 29
-   * - full
-     - ``rst_n``
-     - ``core_rsp_valid[6]``
-     - +97
-     - 6
+     - ``u_tracker.g_release[0].u_release.b_valid_q``
+     - ``u_tracker.g_release[0].u_release.b_addr_q[31]``
+     - +33
+     - 53
    * - reduced
-     - ``u_tracker.g_release[0].u_release.b_victim_q``
-     - ``u_tracker.g_release[0].u_release.b_addr_q[6]``
-     - +54
-     - 58
+     - ``rst_n``
+     - ``u_fwd.u_recall.rc_data_q[9]``
+     - +61
+     - 31
    * - reduced
-     - ``g_bank[3].u_bank.u_back.evt.evt[139]``
-     - ``core_rsp_valid[2]``
-     - +131
-     - 20
+     - ``u_tracker.g_release[0].u_release.b_valid_q``
+     - ``u_tracker.g_release[0].u_release.b_addr_q[8]``
+     - +62
+     - 54
    * - ``bd_tracker``
      - ``lookup[0].addr[8]``
      - ``lookup[0].trk_owner[1]``
@@ -794,7 +784,7 @@ these modules as black boxes, whose outputs are free there and whose inputs
 are compared. Each kept module is then checked against its own RTL,
 ``bd_trk_release`` once for each value of ``BANK``.
 
-.. list-table:: Parts of ``bd_tracker`` (``make equiv-parts-bd_tracker``, RTL at ``2006111``)
+.. list-table:: Parts of ``bd_tracker`` (``make equiv-parts-bd_tracker``, RTL at ``2006111``; all eleven checks equal again at ``1ab3fd4``)
    :header-rows: 1
 
    * - Part
@@ -925,7 +915,7 @@ reset run watches only the outputs of the reset that it asserts, and with
 Not run
 -------
 
-Neither whole build has been laid out: at 878,302 and 829,065 cells each is
+Neither whole build has been laid out: at 850,837 and 797,022 cells each is
 far past the size the flow takes whole. The layout of ``bd_tracker`` stops
 at global routing, so it has no routed netlist to check. The flat netlist of
 ``bd_tracker`` is not proved equal to its RTL, and the unit is proved only in

@@ -10,7 +10,8 @@ same properties are written as concurrent SVA in bound checkers that run in
 the simulator (see `Simulation`_).
 
 ``make formal`` runs every task of every ``formal/*.sby`` in its own folder
-under ``build/formal/`` and prints ``N passed, N failed``. A task passes only
+under ``build/formal/``, ``FORMAL_JOBS`` tasks at a time (one a core by
+default), and prints ``N passed, N failed``. A task passes only
 when SymbiYosys reports ``PASS``. A failure, an undecided induction
 (``UNKNOWN``), a tool error and a time-out of ``FORMAL_TIMEOUT`` (600 s) all
 count as failed. Every wrapper starts in reset, and reset may be asserted
@@ -211,8 +212,8 @@ Properties
 Times are the wall-clock times that ``make formal`` printed on the project
 machine, partly while it was loaded. The cover tasks take 1 s to 6 s each,
 except 11 s for ``bd_fwd_window``, 10 s for ``bd_rac``, 22 s for ``bd_wbb``,
-24 s for ``bd_trk_srsp`` and 72 s for ``bd_trk_lock_release``. The whole target took up to 8 minutes on the
-loaded machine.
+24 s for ``bd_trk_srsp`` and 72 s for ``bd_trk_lock_release``. Run one task at
+a time, the whole target took up to 8 minutes on the loaded machine.
 
 Environment assumptions
 -----------------------

@@ -121,12 +121,10 @@ The target fails when any of the following holds:
 * a source under ``rtl/`` or ``dv/`` changed while the models were built and
   run, since a model can then mix old and new files
 * a cover point was never hit and is not listed under `Points not hit`_
-* a listed point is not declared
+* a listed point is not declared, or was hit
 
-A listed point that was hit is reported as a note, so that the list can be
-brought up to date. Some points are reached only on one random stream, and
-the coverage build need not draw the same stream as the simulator of
-``make test``.
+Some points are reached only on one random stream, and the coverage build
+does not draw the same stream as the simulator of ``make test``.
 
 The target of 90% is fixed and is never lowered to match a result.
 
@@ -595,13 +593,10 @@ ports or in its units.
 Points not hit
 --------------
 
-A point that no test reaches yet is listed here with the reason, and
-``make coverage`` then accepts it. Each is a gap of the test plan, listed in
-``known_issues.rst`` as well. The list was made from the cover points that
-the tests of ``make test`` reached in the simulator. It also holds the points
-that only tests which have not yet run in a coverage build reach, because
-``make coverage`` was not run on the final RTL. A listed point that the
-coverage build reaches is reported as a note.
+A point that the coverage build does not reach is listed here with the
+reason, and ``make coverage`` then accepts it. A listed point that the build
+reaches fails the check, so the list always matches the last run. Each point
+is also listed in ``known_issues.rst``.
 
 .. list-table::
    :header-rows: 1
@@ -609,47 +604,22 @@ coverage build reaches is reported as a note.
 
    * - Point
      - Reason
-   * - ``c_apb_reset_snoop``
-     - Reached in ``make test`` by ``top_reset_apb_snoop`` only, which has
-       not yet run in a coverage build.
-   * - ``c_fwd_before_unblock``
-     - Reached in ``make test`` by ``top_fwd_before_unblock`` only, which
-       has not yet run in a coverage build.
-   * - ``c_power_reset_writeback``
-     - Reached in ``make test`` by ``top_reset_power_writeback`` only,
-       which has not yet run in a coverage build.
-   * - ``c_power_reset_snoop``
-     - Reached in ``make test`` by ``top_reset_power_snoop`` and by seed 2
-       of ``top_reset_power``, neither yet run in a coverage build.
-   * - ``c_power_reset_request``
-     - Reached in ``make test`` by ``top_reset_ports`` and
-       ``top_reset_power``, which have not yet run in a coverage build.
-   * - ``c_power_reset_home``
-     - The same as ``c_power_reset_request``.
-   * - ``c_power_reset_forward``
-     - The same as ``c_power_reset_request``.
-   * - ``c_power_reset_unblock``
-     - Reached in ``make test`` by ``top_reset_power`` only, which has not
-       yet run in a coverage build.
-   * - ``c_backoff_cap``
-     - Reached in ``make test`` by ``top_backoff_cap`` only, which has not
-       yet run in a coverage build.
-   * - ``c_apb_reset_with_epoch``
-     - Reached in ``make test`` by ``top_reset_apb_epoch`` only, which has
-       not yet run in a coverage build.
+   * - ``c_apb_reset_writeback``
+     - ``top_review_e`` asserts ``apb_rst_n`` during its write-backs, but in
+       the coverage build's random stream no write-back waits for its WbAck
+       in that cycle.
+   * - ``c_capped_window``
+     - A cover of ``bd_rac_chk``: an entry in backoff whose wait reaches the
+       capped window of 256 cycles. No run of the coverage build keeps an
+       entry in backoff that long, although ``c_backoff_cap`` (a window
+       doubled to the cap) is reached.
 
 Results
 -------
 
-The line and branch figures below were measured with ``make coverage`` with
-2 jobs on a machine shared with other work, before the last changes of the
-remote path and before the tests of the reset, backoff, eviction and log
-points were added. ``make coverage`` was not run again on the current RTL.
-The cover point count is that of the last ``make test``. The simulator does
-not report cover properties, so the hits of the four points that the
-directed tests ``top_reset_apb_snoop``, ``top_fwd_before_unblock``,
-``top_reset_power_snoop`` and ``top_reset_power_writeback`` reach were read
-from the event signals of ``bd_cover_top`` in runs of those tests.
+The figures below were measured by ``make coverage`` as ``bash .ci/run``
+runs it, beside the other CI steps on one machine, on the RTL of this
+release.
 
 .. list-table::
    :header-rows: 1
@@ -657,22 +627,19 @@ from the event signals of ``bd_cover_top`` in runs of those tests.
    * - Figure
      - Measured
    * - lines (``lcov --summary``)
-     - 99.8% (2,175 of 2,180)
+     - 99.7% (2,538 of 2,545)
    * - branches (``lcov --summary``)
-     - 98.4% (7,865 of 7,993)
-   * - cover points reached in ``make test``
-     - 64 of 64
+     - 97.7% (9,261 of 9,482)
+   * - cover points reached (test plan and checkers)
+     - 71 of 73
 
 The branch count of lcov is larger than the number of decisions because
 ``verilator_coverage --write-info`` writes each point of a line that holds
-several points as a branch, once for each instance of its module. The lines
-below 100% are in ``bd_reset_ctl`` (96.7%) and ``bd_trk_entry`` (97.5%), and
-the lowest branch figures are those of ``bd_trk_srsp`` (89.7%) and
-``bd_core_ingress`` (90.9%). ``build/coverage/annotate/`` shows each of them.
+several points as a branch, once for each instance of its module.
+``build/coverage/summary.txt`` lists the figure of each file and
+``build/coverage/annotate/`` shows each line and point.
 
-Most of the time goes into the C++ compile of the two top-level models (about
-127 MB of C++ each) and of the ``tracker`` unit test. A clean run took 67
-minutes, of which the runs themselves took about 13. A second run after changes to the
-cover modules recompiled only the changed part of each model and took 22
-minutes. ``COVERAGE_JOBS`` can be raised where
-more cores are free.
+Most of the time goes into the C++ compile of the top-level model, which
+runs beside the other CI steps. In the CI run above the coverage step ended
+about 30 minutes after the start, 10 minutes after the other steps.
+``COVERAGE_JOBS`` can be raised where more cores are free.

@@ -147,9 +147,7 @@ Verification gaps
        a fill's Data and its Unblock. The test shows that such a copy is
        dropped, counted as a replay and not answered, and that the fill
        completes.
-   * - ``make coverage`` was not run on the final RTL.
-     - Its line and branch figures in ``doc/coverage.rst`` are from the run
-       before the last changes of the remote path, and the cover point count
-       is from ``make test``. Ten points reached only by tests that have
-       not yet run in a coverage build are listed as accepted unhit there
-       until a coverage run confirms them.
+   * - Two cover points are not reached in the coverage build
+       (``make coverage``).
+     - ``c_apb_reset_writeback`` and ``c_capped_window``, for the reasons
+       given in ``coverage.rst``. The other 71 of 73 points are reached.

@@ -10,7 +10,6 @@ merged=$out/merged.dat
 verilator_coverage=${VERILATOR_COVERAGE:-verilator_coverage}
 lcov_rc=(--rc branch_coverage=1)
 errors=()
-notes=()
 
 for tool in "$verilator_coverage" lcov; do
   if ! command -v "$tool" > /dev/null; then
@@ -79,7 +78,7 @@ while read -r point hits; do
   if [ "$hits" -eq 0 ] && [ $listed = no ]; then
     errors+=("cover point $point was never hit")
   elif [ "$hits" -gt 0 ] && [ $listed = yes ]; then
-    notes+=("cover point $point is listed as not hit in doc/coverage.rst but was hit $hits times")
+    errors+=("cover point $point is listed as not hit in doc/coverage.rst but was hit $hits times")
   fi
 done < <(awk '{ hits[$2] += $1 } END { for (p in hits) print p, hits[p] }' "$out/cover_points.txt" | sort)
 while read -r point; do
@@ -89,7 +88,6 @@ done < "$out/not_hit.txt"
 
 {
   echo
-  for note in "${notes[@]}"; do echo "NOTE $note"; done
   for error in "${errors[@]}"; do echo "ERROR $error"; done
   if [ ${#errors[@]} -eq 0 ]; then echo "coverage check passed"; else echo "coverage check failed"; fi
 } >> "$out/summary.txt"

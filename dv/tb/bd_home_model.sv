@@ -202,6 +202,8 @@ module bd_home_model
     fabric_send(msg);
     entry.txn.granted = 1;
     entry.txn.grant   = grant;
+    // poisoned even when a PutM has written memory since, so it is expected for the line
+    reset_poisoned[addr] = 1;
   endfunction
 
   // forwards are numbered per destination and held while the window is full
@@ -570,12 +572,8 @@ module bd_home_model
           // An Unblock already taken means that Data got there first, and it stands.
           if (entry.txn.fwd_target == cluster && !entry.txn.fwd_answered) begin
             entry.txn.fwd_answered = 1;
-            // the requester is served the line poisoned even when a PutM has since
-            // written memory, so poisoned data is expected for the line
-            if (!entry.txn.unblocked && !entry.txn.requester_gone && !entry.txn.granted) begin
+            if (!entry.txn.unblocked && !entry.txn.requester_gone && !entry.txn.granted)
               send_lost_data(entry, addr, entry.txn.kind == MSG_GETS ? GRANT_S : GRANT_M);
-              reset_poisoned[addr] = 1;
-            end
           end
           if (entry.txn.inv_wait[cluster]) begin
             entry.txn.inv_wait[cluster] = 0;

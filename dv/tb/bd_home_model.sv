@@ -463,6 +463,7 @@ module bd_home_model
 
   // the WbAck lets the entry send its next PutM
   function automatic void release_wbacks();
+    if (home_hold_wback) return;
     for (int i = 0; i < held_wback.size(); i++)
     if (wrap_safe(held_until[i])) begin
       tb_msg_t ack;

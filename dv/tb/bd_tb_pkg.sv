@@ -24,6 +24,7 @@ package bd_tb_pkg;
   int srsp_gap_pct = 10;
   int dat_to_home_extra = 0;
   int remote_unblock_delay = 0;
+  bit home_hold_wback = 0;
   int round_trip = 0;
   bit fabric_in_order = 0;
   bit trace = 0;

@@ -4400,6 +4400,135 @@ module bd_tb_tests
     expect_only_classes('0);
   endtask
 
+  // registers that apb_rst_n returns to their reset values
+  task automatic expect_registers_reset(logic [APB_DATA_W-1:0] backoff_base);
+    logic [APB_ADDR_W-1:0] addrs[7];
+    logic [APB_DATA_W-1:0] values[7];
+    addrs = '{
+        REG_BACKOFF_BASE,
+        REG_ESC_THRESHOLD,
+        REG_CTRL,
+        REG_IRQ_STATUS,
+        REG_IRQ_ENABLE,
+        REG_LOG_STATUS,
+        REG_LOG_DATA0
+    };
+    values = '{backoff_base, 32'h4, 32'h1, 32'h0, 32'h0, 32'h0, 32'h0};
+    foreach (addrs[i])
+      reg_expect(addrs[i], values[i], $sformatf("register %h after the register reset", addrs[i]));
+    expect_only_classes('0);
+    expect_that(!irq, "irq asserted after the register reset");
+  endtask
+
+  // A PutM awaits the WbAck that the home holds back while apb_rst_n falls. Round 0 lets the
+  // WbAck go during the reset and reads a counter in the first cycle after it. Round 1 writes
+  // BACKOFF_BASE in that cycle and lets the WbAck go only then.
+  task automatic test_reset_apb_writeback();
+    localparam int RESET_CYCLES = 32;
+    line_addr_t victims[$];
+    int resets;
+    epoch_t epoch;
+    power_on();
+    quiet_channels();
+    resets = count_sent(MSG_CLRESET, '0, 1);
+    epoch = dut_epoch;
+    for (int round = 0; round < 2; round++) begin
+      line_addr_t addr;
+      bit write;
+      int wbacks;
+      int mark;
+      int wback_at;
+      int gets_at;
+      longint unsigned fall;
+      longint unsigned rise;
+      int waited;
+      bit ready;
+      bit error;
+      logic [APB_DATA_W-1:0] data;
+      addr  = line_at(round + 1, 70, 'hB40 + round);
+      write = round == 1;
+      victims.push_back(addr);
+
+      // one stale Nack counted and logged, registers off their reset values
+      fabric_inject(stale_nack(addr, dut_epoch + 2));
+      reg_write(REG_IRQ_ENABLE, 32'h1 << ERRC_STALE);
+      reg_write(REG_BACKOFF_BASE, 32'h48);
+      reg_write(REG_ESC_THRESHOLD, 32'h9);
+      reg_expect(REG_CNT + APB_ADDR_W'(4 * ERRC_STALE), 32'h1, "stale count before the reset");
+      reg_expect(REG_LOG_STATUS, 32'h1, "LOG_STATUS before the reset");
+      reg_write(REG_CTRL, 32'h0);
+      expect_that(irq, "irq low with the stale class pending and enabled");
+
+      // the PutM writes memory at the home, and a read of the line waits for its WbAck
+      home_hold_wback = 1;
+      wbacks = received_for(MSG_WBACK, addr);
+      evict_held(addr, round + 1, 70, 3, 0);
+      expect_home_memory(addr, 0);
+      mark = dut_sent.size();
+      core_do(6, CMD_LOAD, addr);
+      cycles(60);
+      expect_that(sent_index(MSG_GETS, addr, mark) < 0, $sformatf(
+                  "GetS for %s sent while its PutM awaits WbAck", hex_addr(addr)));
+
+      apb_rst_n <= 1'b0;
+      fall = cycle;
+      cycles(2);
+      expect_that(received_for(MSG_WBACK, addr) == wbacks, $sformatf(
+                  "WbAck for %s taken while the home holds it", hex_addr(addr)));
+      if (!write) home_hold_wback = 0;
+      cycles(RESET_CYCLES - 2);
+      rise = cycle;
+      $display("%s: register reset from cycle %0d to %0d with its PutM awaiting WbAck",
+               hex_addr(addr), fall, rise);
+
+      // the setup phase is the first cycle with apb_rst_n high
+      apb_release = 0;
+      apb_rst_n <= 1'b1;
+      apb_psel <= 1'b1;
+      apb_penable <= 1'b0;
+      apb_pwrite <= write;
+      apb_paddr <= write ? REG_BACKOFF_BASE : REG_CNT + APB_ADDR_W'(4 * ERRC_STALE);
+      apb_pwdata <= 32'h24;
+      @(posedge clk);
+      apb_penable <= 1'b1;
+      apb_complete(1, waited, ready, data, error);
+      expect_that(ready && !error && (write || data == '0), $sformatf(
+                  "%s in the first cycle after the register reset: PREADY %b PSLVERR %b data %h",
+                  write ? "BACKOFF_BASE write" : "stale count read",
+                  ready,
+                  error,
+                  data
+                  ));
+
+      if (write) begin
+        expect_that(received_for(MSG_WBACK, addr) == wbacks, $sformatf(
+                    "WbAck for %s taken while the home holds it", hex_addr(addr)));
+        home_hold_wback = 0;
+      end
+      wait_received(MSG_WBACK, addr, 200);
+      wait_core(6);
+      wback_at = received_cycle(MSG_WBACK, addr);
+      gets_at  = sent_cycle(MSG_GETS, addr, mark);
+      if (!write)
+        expect_that(wback_at > int'(fall) && wback_at <= int'(rise), $sformatf(
+                    "WbAck for %s taken at cycle %0d, outside the register reset", hex_addr(addr),
+                    wback_at));
+      expect_that(received_for(MSG_WBACK, addr) == wbacks + 1, $sformatf(
+                  "%0d WbAcks for %s", received_for(MSG_WBACK, addr) - wbacks, hex_addr(addr)));
+      expect_that(gets_at > wback_at, $sformatf(
+                  "GetS for %s at cycle %0d, its WbAck at %0d", hex_addr(addr), gets_at, wback_at));
+      expect_that(last_op(6) == RSP_DATAE, $sformatf(
+                  "l1_6 got %s for %s", last_op(6).name(), hex_addr(addr)));
+      $display("%s: WbAck taken at cycle %0d, the waiting GetS sent at %0d", hex_addr(addr),
+               wback_at, gets_at);
+      expect_registers_reset(write ? 32'h24 : 32'h10);
+      expect_epoch(epoch, "after the register reset");
+    end
+    expect_that(count_sent(MSG_CLRESET, '0, 1) == resets, "a register reset sent a ClusterReset");
+    foreach (victims[i]) remote_do(1, CMD_LOAD, victims[i]);
+    wait_quiet();
+  endtask
+
   // a power-on reset of the whole chip clears the home memory back to its initial lines
   function automatic void shadow_power_off();
     latest.delete();
@@ -4525,6 +4654,7 @@ module bd_tb_tests
   `BD_TEST("fwd_before_unblock", test_fwd_before_unblock())
   `BD_TEST("reset_power_snoop", test_reset_power_snoop())
   `BD_TEST("reset_power_writeback", test_reset_power_writeback())
+  `BD_TEST("reset_apb_writeback", test_reset_apb_writeback())
 
 `undef BD_TEST
 

@@ -4529,6 +4529,149 @@ module bd_tb_tests
     wait_quiet();
   endtask
 
+  function automatic int attempt_key(req_tag_t tag);
+    return int'({tag.entry, tag.gen, tag.attempt});
+  endfunction
+
+  function automatic bit cores_idle();
+    for (int c = 0; c < NUM_CORES; c++) if (!l1_idle(c)) return 0;
+    return 1;
+  endfunction
+
+  // Each core stores to eight lines that the remote clusters keep busy at the home, so all
+  // 64 RAC entries are Nacked over and over. With BACKOFF_BASE at 0x80 the window is at its
+  // cap of 256 cycles from attempt 1, and ESC_THRESHOLD 15 keeps it there up to attempt 14.
+  task automatic test_capped_window();
+    localparam int BASE = 'h80;
+    localparam int THRESHOLD = 15;
+    localparam int ROUNDS = 6;
+    localparam int LINES = 64;
+    localparam int HOLD = 3000;
+    localparam int SLACK = 16;
+    localparam int MIN_DRAWS = 4000;
+    line_addr_t lines[LINES];
+    line_addr_t all_lines[$];
+    int watched[LINES];
+    longint unsigned freed[LINES];
+    int retry_of[int];
+    int flight;
+    int draws;
+    int shortest;
+    int longest;
+    real miss;
+    power_on();
+    quiet_channels();
+    reg_write(REG_BACKOFF_BASE, BASE);
+    reg_write(REG_ESC_THRESHOLD, THRESHOLD);
+    flight = fabric_lat + fabric_jitter + 2;
+    draws = 0;
+    shortest = BACKOFF_CAP;
+    longest = 0;
+    for (int round = 0; round < ROUNDS; round++) begin
+      int sent_mark;
+      int received_mark;
+      longint unsigned start;
+      int nacks;
+      int waited;
+      watch_lines.delete();
+      watch_poison.delete();
+      watch_owner.delete();
+      watch_value_ok.delete();
+      watch_value.delete();
+      for (int i = 0; i < LINES; i++) begin
+        lines[i] = line_at(i % NUM_BANKS, 100 + i / NUM_BANKS, 'hA00 + round);
+        watched[i] = watch(lines[i]);
+        freed[i] = 0;
+        all_lines.push_back(lines[i]);
+      end
+
+      // the remote clusters take every line and hold back their Unblocks
+      remote_unblock_delay = HOLD;
+      for (int i = 0; i < LINES; i++) remote_do(i % NUM_REMOTE, CMD_STORE, lines[i]);
+      wait_remotes(LINES * flight);
+      sent_mark = dut_sent.size();
+      received_mark = dut_received.size();
+      start = cycle;
+      for (int i = 0; i < LINES; i++) core_do(i * NUM_CORES / LINES, CMD_STORE, lines[i]);
+
+      // a line is free once the home has its remote Unblock and names that cluster owner
+      waited = 0;
+      while (!cores_idle() && waited < 2 * HOLD) begin
+        @(posedge clk);
+        waited++;
+        for (int i = 0; i < LINES; i++)
+        if (freed[i] == 0 && watch_owner[watched[i]] == 1 + i % NUM_REMOTE) freed[i] = cycle;
+      end
+      wait_cores();
+
+      // each Nack against the retry it drew, matched by entry, generation and attempt
+      retry_of.delete();
+      for (int s = sent_mark; s < dut_sent.size(); s++)
+      if (dut_sent[s].vnet == VNET_REQ) retry_of[attempt_key(dut_sent[s].hdr.tag)] = s;
+      nacks = 0;
+      for (int r = received_mark; r < dut_received.size(); r++) begin
+        req_tag_t tag;
+        int attempt;
+        int window;
+        int delay;
+        int retry;
+        if (dut_received[r].fault != 0 || dut_received[r].hdr.msg_type != MSG_NACK) continue;
+        nacks++;
+        tag = dut_received[r].hdr.tag;
+        attempt = int'(tag.attempt);
+        window = (BASE << attempt) < BACKOFF_CAP ? BASE << attempt : BACKOFF_CAP;
+        tag.attempt = tag.attempt + 1;
+        if (!retry_of.exists(attempt_key(tag))) begin
+          fail(test_name, $sformatf("no retry after the Nack of attempt %0d of entry %0d for %s",
+                                    attempt, tag.entry, hex_addr(dut_received[r].hdr.addr)));
+          continue;
+        end
+        retry = retry_of[attempt_key(tag)];
+        delay = int'(dut_sent_cycle[retry] - dut_received_cycle[r]);
+        expect_that(delay <= window + SLACK, $sformatf(
+                    "retry %0d cycles after the Nack of attempt %0d of entry %0d, window %0d",
+                    delay, attempt, tag.entry, window));
+        expect_that(dut_sent[retry].hdr.tag.escalated == (attempt + 1 >= THRESHOLD), $sformatf(
+                    "retry with attempt %0d has escalated %b, threshold %0d", attempt + 1,
+                    dut_sent[retry].hdr.tag.escalated, THRESHOLD));
+        if (window == BACKOFF_CAP && attempt + 1 < THRESHOLD) begin
+          draws++;
+          if (delay < shortest) shortest = delay;
+          if (delay > longest) longest = delay;
+        end
+      end
+
+      // once its line is free, a request is served at its next retry at the latest
+      for (int i = 0; i < LINES; i++) begin
+        int data_at;
+        data_at = received_cycle(MSG_DATA, lines[i]);
+        expect_that(freed[i] != 0, $sformatf("the home never freed %s", hex_addr(lines[i])));
+        expect_that(data_at > int'(start) && longint'(data_at) <= freed[i] + BACKOFF_CAP +
+                        SLACK + 4 * flight, $sformatf(
+                    "Data for %s at cycle %0d, the line free at the home from %0d", hex_addr(
+                        lines[i]), data_at, freed[i]));
+      end
+      $display("round %0d: %0d Nacks, %0d draws from the capped window so far", round, nacks, draws
+               );
+    end
+    remote_unblock_delay = 0;
+    wait_quiet();
+
+    // With every draw uniform over the 256 delays of the window, the chance that none is
+    // the top one is (255/256)^draws, under 2e-7 for 4,000 draws.
+    miss = (255.0 / 256.0) ** draws;
+    $display("%0d draws from the capped window, retries %0d to %0d cycles after their Nacks", draws,
+             shortest, longest);
+    $display("chance that no draw was the top delay of the window: %g", miss);
+    expect_that(draws >= MIN_DRAWS, $sformatf("%0d draws from the capped window, fewer than %0d",
+                                              draws, MIN_DRAWS));
+    expect_that(longest > BASE + SLACK, $sformatf(
+                "longest retry %0d cycles after its Nack, so the window never passed the base",
+                longest));
+    foreach (all_lines[i]) remote_do(i % NUM_REMOTE, CMD_LOAD, all_lines[i]);
+    wait_quiet();
+  endtask
+
   // a power-on reset of the whole chip clears the home memory back to its initial lines
   function automatic void shadow_power_off();
     latest.delete();
@@ -4655,6 +4798,7 @@ module bd_tb_tests
   `BD_TEST("reset_power_snoop", test_reset_power_snoop())
   `BD_TEST("reset_power_writeback", test_reset_power_writeback())
   `BD_TEST("reset_apb_writeback", test_reset_apb_writeback())
+  `BD_TEST("capped_window", test_capped_window())
 
 `undef BD_TEST
 

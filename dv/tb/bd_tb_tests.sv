@@ -4540,7 +4540,8 @@ module bd_tb_tests
 
   // Each core stores to eight lines that the remote clusters keep busy at the home, so all
   // 64 RAC entries are Nacked over and over. With BACKOFF_BASE at 0x80 the window is at its
-  // cap of 256 cycles from attempt 1, and ESC_THRESHOLD 15 keeps it there up to attempt 14.
+  // cap of 256 cycles from attempt 1. ESC_THRESHOLD 15 keeps it there for every retry up to
+  // attempt 14, and the home never Nacks attempt 15.
   task automatic test_capped_window();
     localparam int BASE = 'h80;
     localparam int THRESHOLD = 15;

@@ -286,7 +286,12 @@ Design review
      - DR-05: Nack of a request that is not escalated and whose next window,
        ``BACKOFF_BASE`` shifted left by its attempt, reaches 256 cycles
      - ``bd_cover_top``
-     - ``top_backoff_cap``
+     - ``top_backoff_cap``, ``top_capped_window``
+   * - ``c_capped_window``
+     - DR-05: an entry in backoff waits 255 cycles, the last cycle of the
+       window capped at 256
+     - ``bd_rac_chk``
+     - ``top_capped_window``
    * - ``c_poison_putm``
      - DR-06: PutM sent poisoned
      - ``bd_cover_top``
@@ -534,7 +539,7 @@ Resets
    * - ``c_apb_reset_writeback``
      - ``apb_rst_n`` asserted with a write-back awaiting WbAck
      - ``bd_cover_top``
-     - ``top_review_e``
+     - ``top_reset_apb_writeback``
    * - ``c_power_reset_request``
      - ``por_n`` asserted with a core request open
      - ``bd_cover_top``
@@ -598,21 +603,15 @@ reason, and ``make coverage`` then accepts it. A listed point that the build
 reaches fails the check, so the list always matches the last run. Each point
 is also listed in ``known_issues.rst``.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Point
-     - Reason
-   * - ``c_apb_reset_writeback``
-     - ``top_review_e`` asserts ``apb_rst_n`` during its write-backs, but in
-       the coverage build's random stream no write-back waits for its WbAck
-       in that cycle.
-   * - ``c_capped_window``
-     - A cover of ``bd_rac_chk``: an entry in backoff whose wait reaches the
-       capped window of 256 cycles. No run of the coverage build keeps an
-       entry in backoff that long, although ``c_backoff_cap`` (a window
-       doubled to the cap) is reached.
+No point is listed at present. Two points are reached only by the directed
+tests written for them. ``top_reset_apb_writeback`` asserts ``apb_rst_n``
+while the home model holds back the WbAck of a PutM, for
+``c_apb_reset_writeback``. ``top_capped_window`` keeps all 64 RAC entries
+retrying from the capped window, for ``c_capped_window``. Its 4,992 draws from
+that window (``make test``) leave a chance of about 3e-9 that none is the last
+cycle, if the draws are taken as uniform. With ``make coverage
+ONLY=top_reset_apb_writeback,top_capped_window`` the first point is hit twice
+and the second 24 times.
 
 Results
 -------

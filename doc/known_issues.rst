@@ -147,7 +147,3 @@ Verification gaps
        a fill's Data and its Unblock. The test shows that such a copy is
        dropped, counted as a replay and not answered, and that the fill
        completes.
-   * - Two cover points are not reached in the coverage build
-       (``make coverage``).
-     - ``c_apb_reset_writeback`` and ``c_capped_window``, for the reasons
-       given in ``coverage.rst``. The other 71 of 73 points are reached.

@@ -4400,6 +4400,279 @@ module bd_tb_tests
     expect_only_classes('0);
   endtask
 
+  // registers that apb_rst_n returns to their reset values
+  task automatic expect_registers_reset(logic [APB_DATA_W-1:0] backoff_base);
+    logic [APB_ADDR_W-1:0] addrs[7];
+    logic [APB_DATA_W-1:0] values[7];
+    addrs = '{
+        REG_BACKOFF_BASE,
+        REG_ESC_THRESHOLD,
+        REG_CTRL,
+        REG_IRQ_STATUS,
+        REG_IRQ_ENABLE,
+        REG_LOG_STATUS,
+        REG_LOG_DATA0
+    };
+    values = '{backoff_base, 32'h4, 32'h1, 32'h0, 32'h0, 32'h0, 32'h0};
+    foreach (addrs[i])
+      reg_expect(addrs[i], values[i], $sformatf("register %h after the register reset", addrs[i]));
+    expect_only_classes('0);
+    expect_that(!irq, "irq asserted after the register reset");
+  endtask
+
+  // A PutM awaits the WbAck that the home holds back while apb_rst_n falls. Round 0 lets the
+  // WbAck go during the reset and reads a counter in the first cycle after it. Round 1 writes
+  // BACKOFF_BASE in that cycle and lets the WbAck go only then.
+  task automatic test_reset_apb_writeback();
+    localparam int RESET_CYCLES = 32;
+    line_addr_t victims[$];
+    int resets;
+    epoch_t epoch;
+    power_on();
+    quiet_channels();
+    resets = count_sent(MSG_CLRESET, '0, 1);
+    epoch = dut_epoch;
+    for (int round = 0; round < 2; round++) begin
+      line_addr_t addr;
+      bit write;
+      int wbacks;
+      int mark;
+      int wback_at;
+      int gets_at;
+      longint unsigned fall;
+      longint unsigned rise;
+      int waited;
+      bit ready;
+      bit error;
+      logic [APB_DATA_W-1:0] data;
+      addr  = line_at(round + 1, 70, 'hB40 + round);
+      write = round == 1;
+      victims.push_back(addr);
+
+      // one stale Nack counted and logged, registers off their reset values
+      fabric_inject(stale_nack(addr, dut_epoch + 2));
+      reg_write(REG_IRQ_ENABLE, 32'h1 << ERRC_STALE);
+      reg_write(REG_BACKOFF_BASE, 32'h48);
+      reg_write(REG_ESC_THRESHOLD, 32'h9);
+      reg_expect(REG_CNT + APB_ADDR_W'(4 * ERRC_STALE), 32'h1, "stale count before the reset");
+      reg_expect(REG_LOG_STATUS, 32'h1, "LOG_STATUS before the reset");
+      reg_write(REG_CTRL, 32'h0);
+      expect_that(irq, "irq low with the stale class pending and enabled");
+
+      // the PutM writes memory at the home, and a read of the line waits for its WbAck
+      home_hold_wback = 1;
+      wbacks = received_for(MSG_WBACK, addr);
+      evict_held(addr, round + 1, 70, 3, 0);
+      expect_home_memory(addr, 0);
+      mark = dut_sent.size();
+      core_do(6, CMD_LOAD, addr);
+      cycles(60);
+      expect_that(sent_index(MSG_GETS, addr, mark) < 0, $sformatf(
+                  "GetS for %s sent while its PutM awaits WbAck", hex_addr(addr)));
+
+      apb_rst_n <= 1'b0;
+      fall = cycle;
+      cycles(2);
+      expect_that(received_for(MSG_WBACK, addr) == wbacks, $sformatf(
+                  "WbAck for %s taken while the home holds it", hex_addr(addr)));
+      if (!write) home_hold_wback = 0;
+      cycles(RESET_CYCLES - 2);
+      rise = cycle;
+      $display("%s: register reset from cycle %0d to %0d with its PutM awaiting WbAck",
+               hex_addr(addr), fall, rise);
+
+      // the setup phase is the first cycle with apb_rst_n high
+      apb_release = 0;
+      apb_rst_n <= 1'b1;
+      apb_psel <= 1'b1;
+      apb_penable <= 1'b0;
+      apb_pwrite <= write;
+      apb_paddr <= write ? REG_BACKOFF_BASE : REG_CNT + APB_ADDR_W'(4 * ERRC_STALE);
+      apb_pwdata <= 32'h24;
+      @(posedge clk);
+      apb_penable <= 1'b1;
+      apb_complete(1, waited, ready, data, error);
+      expect_that(ready && !error && (write || data == '0), $sformatf(
+                  "%s in the first cycle after the register reset: PREADY %b PSLVERR %b data %h",
+                  write ? "BACKOFF_BASE write" : "stale count read",
+                  ready,
+                  error,
+                  data
+                  ));
+
+      if (write) begin
+        expect_that(received_for(MSG_WBACK, addr) == wbacks, $sformatf(
+                    "WbAck for %s taken while the home holds it", hex_addr(addr)));
+        home_hold_wback = 0;
+      end
+      wait_received(MSG_WBACK, addr, 200);
+      wait_core(6);
+      wback_at = received_cycle(MSG_WBACK, addr);
+      gets_at  = sent_cycle(MSG_GETS, addr, mark);
+      if (!write)
+        expect_that(wback_at > int'(fall) && wback_at <= int'(rise), $sformatf(
+                    "WbAck for %s taken at cycle %0d, outside the register reset", hex_addr(addr),
+                    wback_at));
+      expect_that(received_for(MSG_WBACK, addr) == wbacks + 1, $sformatf(
+                  "%0d WbAcks for %s", received_for(MSG_WBACK, addr) - wbacks, hex_addr(addr)));
+      expect_that(gets_at > wback_at, $sformatf(
+                  "GetS for %s at cycle %0d, its WbAck at %0d", hex_addr(addr), gets_at, wback_at));
+      expect_that(last_op(6) == RSP_DATAE, $sformatf(
+                  "l1_6 got %s for %s", last_op(6).name(), hex_addr(addr)));
+      $display("%s: WbAck taken at cycle %0d, the waiting GetS sent at %0d", hex_addr(addr),
+               wback_at, gets_at);
+      expect_registers_reset(write ? 32'h24 : 32'h10);
+      expect_epoch(epoch, "after the register reset");
+    end
+    expect_that(count_sent(MSG_CLRESET, '0, 1) == resets, "a register reset sent a ClusterReset");
+    foreach (victims[i]) remote_do(1, CMD_LOAD, victims[i]);
+    wait_quiet();
+  endtask
+
+  function automatic int attempt_key(req_tag_t tag);
+    return int'({tag.entry, tag.gen, tag.attempt});
+  endfunction
+
+  function automatic bit cores_idle();
+    for (int c = 0; c < NUM_CORES; c++) if (!l1_idle(c)) return 0;
+    return 1;
+  endfunction
+
+  // Each core stores to eight lines that the remote clusters keep busy at the home, so all
+  // 64 RAC entries are Nacked over and over. With BACKOFF_BASE at 0x80 the window is at its
+  // cap of 256 cycles from attempt 1. ESC_THRESHOLD 15 keeps it there for every retry up to
+  // attempt 14, and the home never Nacks attempt 15.
+  task automatic test_capped_window();
+    localparam int BASE = 'h80;
+    localparam int THRESHOLD = 15;
+    localparam int ROUNDS = 6;
+    localparam int LINES = 64;
+    localparam int HOLD = 3000;
+    localparam int SLACK = 16;
+    localparam int MIN_DRAWS = 4000;
+    line_addr_t lines[LINES];
+    line_addr_t all_lines[$];
+    int watched[LINES];
+    longint unsigned freed[LINES];
+    int retry_of[int];
+    int flight;
+    int draws;
+    int shortest;
+    int longest;
+    real miss;
+    power_on();
+    quiet_channels();
+    reg_write(REG_BACKOFF_BASE, BASE);
+    reg_write(REG_ESC_THRESHOLD, THRESHOLD);
+    flight = fabric_lat + fabric_jitter + 2;
+    draws = 0;
+    shortest = BACKOFF_CAP;
+    longest = 0;
+    for (int round = 0; round < ROUNDS; round++) begin
+      int sent_mark;
+      int received_mark;
+      longint unsigned start;
+      int nacks;
+      int waited;
+      watch_lines.delete();
+      watch_poison.delete();
+      watch_owner.delete();
+      watch_value_ok.delete();
+      watch_value.delete();
+      for (int i = 0; i < LINES; i++) begin
+        lines[i] = line_at(i % NUM_BANKS, 100 + i / NUM_BANKS, 'hA00 + round);
+        watched[i] = watch(lines[i]);
+        freed[i] = 0;
+        all_lines.push_back(lines[i]);
+      end
+
+      // the remote clusters take every line and hold back their Unblocks
+      remote_unblock_delay = HOLD;
+      for (int i = 0; i < LINES; i++) remote_do(i % NUM_REMOTE, CMD_STORE, lines[i]);
+      wait_remotes(LINES * flight);
+      sent_mark = dut_sent.size();
+      received_mark = dut_received.size();
+      start = cycle;
+      for (int i = 0; i < LINES; i++) core_do(i * NUM_CORES / LINES, CMD_STORE, lines[i]);
+
+      // a line is free once the home has its remote Unblock and names that cluster owner
+      waited = 0;
+      while (!cores_idle() && waited < 2 * HOLD) begin
+        @(posedge clk);
+        waited++;
+        for (int i = 0; i < LINES; i++)
+        if (freed[i] == 0 && watch_owner[watched[i]] == 1 + i % NUM_REMOTE) freed[i] = cycle;
+      end
+      wait_cores();
+
+      // each Nack against the retry it drew, matched by entry, generation and attempt
+      retry_of.delete();
+      for (int s = sent_mark; s < dut_sent.size(); s++)
+      if (dut_sent[s].vnet == VNET_REQ) retry_of[attempt_key(dut_sent[s].hdr.tag)] = s;
+      nacks = 0;
+      for (int r = received_mark; r < dut_received.size(); r++) begin
+        req_tag_t tag;
+        int attempt;
+        int window;
+        int delay;
+        int retry;
+        if (dut_received[r].fault != 0 || dut_received[r].hdr.msg_type != MSG_NACK) continue;
+        nacks++;
+        tag = dut_received[r].hdr.tag;
+        attempt = int'(tag.attempt);
+        window = (BASE << attempt) < BACKOFF_CAP ? BASE << attempt : BACKOFF_CAP;
+        tag.attempt = tag.attempt + 1;
+        if (!retry_of.exists(attempt_key(tag))) begin
+          fail(test_name, $sformatf("no retry after the Nack of attempt %0d of entry %0d for %s",
+                                    attempt, tag.entry, hex_addr(dut_received[r].hdr.addr)));
+          continue;
+        end
+        retry = retry_of[attempt_key(tag)];
+        delay = int'(dut_sent_cycle[retry] - dut_received_cycle[r]);
+        expect_that(delay <= window + SLACK, $sformatf(
+                    "retry %0d cycles after the Nack of attempt %0d of entry %0d, window %0d",
+                    delay, attempt, tag.entry, window));
+        expect_that(dut_sent[retry].hdr.tag.escalated == (attempt + 1 >= THRESHOLD), $sformatf(
+                    "retry with attempt %0d has escalated %b, threshold %0d", attempt + 1,
+                    dut_sent[retry].hdr.tag.escalated, THRESHOLD));
+        if (window == BACKOFF_CAP && attempt + 1 < THRESHOLD) begin
+          draws++;
+          if (delay < shortest) shortest = delay;
+          if (delay > longest) longest = delay;
+        end
+      end
+
+      // once its line is free, a request is served at its next retry at the latest
+      for (int i = 0; i < LINES; i++) begin
+        int data_at;
+        data_at = received_cycle(MSG_DATA, lines[i]);
+        expect_that(freed[i] != 0, $sformatf("the home never freed %s", hex_addr(lines[i])));
+        expect_that(data_at > int'(start) && longint'(data_at) <= freed[i] + BACKOFF_CAP +
+                        SLACK + 4 * flight, $sformatf(
+                    "Data for %s at cycle %0d, the line free at the home from %0d", hex_addr(
+                        lines[i]), data_at, freed[i]));
+      end
+      $display("round %0d: %0d Nacks, %0d draws from the capped window so far", round, nacks, draws
+               );
+    end
+    remote_unblock_delay = 0;
+    wait_quiet();
+
+    // With every draw uniform over the 256 delays of the window, the chance that none is
+    // the top one is (255/256)^draws, under 2e-7 for 4,000 draws.
+    miss = (255.0 / 256.0) ** draws;
+    $display("%0d draws from the capped window, retries %0d to %0d cycles after their Nacks", draws,
+             shortest, longest);
+    $display("chance that no draw was the top delay of the window: %g", miss);
+    expect_that(draws >= MIN_DRAWS, $sformatf("%0d draws from the capped window, fewer than %0d",
+                                              draws, MIN_DRAWS));
+    expect_that(longest > BASE + SLACK, $sformatf(
+                "longest retry %0d cycles after its Nack, so the window never passed the base",
+                longest));
+    foreach (all_lines[i]) remote_do(i % NUM_REMOTE, CMD_LOAD, all_lines[i]);
+    wait_quiet();
+  endtask
+
   // a power-on reset of the whole chip clears the home memory back to its initial lines
   function automatic void shadow_power_off();
     latest.delete();
@@ -4525,6 +4798,8 @@ module bd_tb_tests
   `BD_TEST("fwd_before_unblock", test_fwd_before_unblock())
   `BD_TEST("reset_power_snoop", test_reset_power_snoop())
   `BD_TEST("reset_power_writeback", test_reset_power_writeback())
+  `BD_TEST("reset_apb_writeback", test_reset_apb_writeback())
+  `BD_TEST("capped_window", test_capped_window())
 
 `undef BD_TEST
 

@@ -870,7 +870,7 @@ begin
   p.has_rsp := false;
 end;
 
-procedure arbitrate(l: line_t; rsp_full: core_vec_t; var p: pass_t; var engine_taken: boolean);
+procedure arbitrate(l: line_t; rsp_full: core_vec_t; offer: pass_t; var p: pass_t; var offer_taken: boolean);
 var chosen: boolean;
 begin
   chosen := false;
@@ -884,16 +884,10 @@ begin
     undefine fill_reg[l];
     fill_reg[l].valid := false;
     chosen := true;
-  elsif stage_b.valid & stage_b.owner then
-    if rac[stage_b.entry].buf_line = l then
-      alias b: rac[stage_b.entry] do
-        p.kind := PASS_FILL; p.core := stage_b.entry; p.grant := b.buf_grant;
-        if b.buf_grant != GRANT_X then p.data := b.buf_data; endif;
-        for j: core_t do p.cores[j] := j = stage_b.entry | b.readers[j]; endfor;
-      endalias;
-      engine_taken := true;
-      chosen := true;
-    endif;
+  elsif offer.valid then
+    p := offer;
+    offer_taken := true;
+    chosen := true;
   endif;
   for k: core_t do
     if !chosen & trk[k].state = TRK_DONE & trk[k].line = l & none_set(trk[k].pending) & !rsp_full[k] then
@@ -976,6 +970,16 @@ begin
     if b.buf_grant = GRANT_S | !none_set(b.readers) then return RSP_DATAS; endif;
     return RSP_DATAE;
   endalias;
+end;
+
+-- the direct path takes a Data answer when the entry's previous fill is gone, the bank's fill
+-- register and stage B are empty and the owner's core has a free slot
+function direct_path_open(): boolean;
+begin
+  if !fab_in.valid then return false; endif;
+  if fab_in.grant = GRANT_X then return false; endif;
+  return rac[fab_in.entry].buf = BUF_NONE & !rac[fab_in.entry].unblock & !fill_reg[fab_in.line].valid &
+         !stage_b.valid & free_slots(fab_in.entry) > 0;
 end;
 
 procedure owner_written(r: core_t; l: line_t);
@@ -1099,9 +1103,10 @@ var free: array [core_t] of rsp_count_t;
     entering: array [line_t] of pass_t;
     moves: array [line_t] of boolean;
     fill_reg_was: array [line_t] of boolean;
-    stage_b_was: boolean;
-    engine_taken: boolean;
-    done_before: core_vec_t;
+    offer: array [line_t] of pass_t;
+    offer_taken: array [line_t] of boolean;
+    direct: boolean;
+    engine_fires: boolean;
     b: engine_t;
     r: core_t;
     l: line_t;
@@ -1118,10 +1123,9 @@ begin
     free[k] := free_slots(k);
     taken[k] := 0;
     rsp_full[k] := free[k] = 0;
-    done_before[k] := rac[k].buf = BUF_NONE & !rac[k].unblock;
   endfor;
   for m: line_t do fill_reg_was[m] := fill_reg[m].valid; endfor;
-  stage_b_was := stage_b.valid;
+  direct := direct_path_open();
 
   -- P1 lookups against the registered lock state
   for m: line_t do
@@ -1144,13 +1148,40 @@ begin
     endif;
   endfor;
 
-  -- P0 picks only when P1 is free at this edge
-  engine_taken := false;
+  -- fills offered to P0 by the direct path and stage B
+  for m: line_t do
+    undefine offer[m];
+    offer[m].valid := false;
+    offer_taken[m] := false;
+  endfor;
+  if direct then
+    l := fab_in.line;
+    offer[l].valid := true;
+    offer[l].kind := PASS_FILL;
+    offer[l].core := fab_in.entry;
+    offer[l].grant := fab_in.grant;
+    offer[l].data := fab_in.data;
+  endif;
+  engine_fires := false;
+  if stage_b.valid & stage_b.owner then
+    alias a: rac[stage_b.entry] do
+      if !fill_reg_was[a.buf_line] then
+        engine_fires := true;
+        offer[a.buf_line].valid := true;
+        offer[a.buf_line].kind := PASS_FILL;
+        offer[a.buf_line].core := stage_b.entry;
+        offer[a.buf_line].grant := a.buf_grant;
+        if a.buf_grant != GRANT_X then offer[a.buf_line].data := a.buf_data; endif;
+      endif;
+    endalias;
+  endif;
+
+  -- P0 is closed while P1 is held, and in a fill's P2 cycle, which writes the set's tags
   for m: line_t do
     undefine entering[m];
     entering[m].valid := false;
-    if !pipe[m][1].valid | moves[m] then
-      arbitrate(m, rsp_full, entering[m], engine_taken);
+    if (!pipe[m][1].valid | moves[m]) & !(pipe[m][2].valid & pipe[m][2].kind = PASS_FILL) then
+      arbitrate(m, rsp_full, offer[m], entering[m], offer_taken[m]);
     endif;
   endfor;
 
@@ -1230,14 +1261,14 @@ begin
     b := stage_b;
     alias a: rac[b.entry] do
       if b.owner then
-        if engine_taken then
+        if engine_fires then
           if a.buf_grant = GRANT_X then
             write_rsp(b.target, RSP_GRANTX, a.buf_line, 0, true);
           else
             write_rsp(b.target, owner_rsp(b.entry), a.buf_line, a.buf_data, true);
           endif;
           -- a merge seen in this cycle is in both the response and the pass
-          for j: core_t do entering[a.buf_line].cores[j] := j = b.entry | a.readers[j]; endfor;
+          for j: core_t do offer[a.buf_line].cores[j] := j = b.entry | a.readers[j]; endfor;
           owner_written(b.entry, a.buf_line);
           undefine stage_b;
           stage_b.valid := false;
@@ -1264,14 +1295,10 @@ begin
       a.buf_line := l;
       a.buf_grant := g;
       if g != GRANT_X then a.buf_data := fab_in.data; endif;
-      if g != GRANT_X & done_before[r] & !fill_reg_was[l] & !stage_b_was & free[r] > 0 then
+      if direct then
         write_rsp(r, owner_rsp(r), l, fab_in.data, false);
         taken[r] := taken[r] + 1;
-        fill_reg[l].valid := true;
-        fill_reg[l].rac := r;
-        fill_reg[l].grant := g;
-        fill_reg[l].data := fab_in.data;
-        for j: core_t do fill_reg[l].cores[j] := j = r | a.readers[j]; endfor;
+        for j: core_t do offer[l].cores[j] := j = r | a.readers[j]; endfor;
         owner_written(r, l);
       else
         a.buf := BUF_OWNER;
@@ -1301,6 +1328,21 @@ begin
       endif;
     endif;
   endif;
+
+  -- a fill that P0 did not take waits in its bank's fill register
+  for m: line_t do
+    if offer[m].valid then
+      if offer_taken[m] then
+        entering[m].cores := offer[m].cores;
+      else
+        fill_reg[m].valid := true;
+        fill_reg[m].rac := offer[m].core;
+        fill_reg[m].grant := offer[m].grant;
+        if offer[m].grant != GRANT_X then fill_reg[m].data := offer[m].data; endif;
+        fill_reg[m].cores := offer[m].cores;
+      endif;
+    endif;
+  endfor;
 
   -- a held miss goes once the previous request is finished
   for e: core_t do
@@ -1707,9 +1749,18 @@ cover "a merge is taken in the cycle its owner's Data is in the fabric-in regist
     evt[l].valid & fab_in.valid & evt[l].kind = EVT_MERGE & evt[l].owner = fab_in.entry
   endexists;
 
-cover "the direct path loads a fill with a merged reader"
+cover "the direct path takes a fill with a merged reader"
+  direct_path_open() &
+  (exists j: core_t do rac[fab_in.entry].readers[j] endexists |
+   exists l: line_t do evt[l].valid & evt[l].kind = EVT_MERGE & evt[l].owner = fab_in.entry endexists);
+
+cover "a fill waits in its bank's fill register"
+  exists l: line_t do fill_reg[l].valid endexists;
+
+cover "a new request waits at P0 through a fill's tag write"
   exists l: line_t do
-    fill_reg[l].valid & fill_reg[l].cores[0] & fill_reg[l].cores[1]
+    pipe[l][2].valid & pipe[l][2].kind = PASS_FILL & !pipe[l][1].valid &
+    exists k: core_t do core[k].port & core[k].pending_line = l & trk[k].state = TRK_IDLE endexists
   endexists;
 
 cover "the fill engine offers an owner's fill"

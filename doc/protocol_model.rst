@@ -346,10 +346,11 @@ reader can merge onto a fill or hold the fill's bank.
    * - unit
      - modelled work
    * - banks
-     - P0 pick by the priority order of the design, the P1 hold, the lock
-       lookup in P1, decode in P2, the response line written in P4 and an
-       unused slot given back there. Each bank holds one line, so the P1 hold
-       applies to every pass of the bank.
+     - P0 pick by the priority order of the design, P0 closed in a fill's P2
+       cycle for its tag write, the P1 hold, the lock lookup in P1, decode in
+       P2, the response line written in P4 and an unused slot given back
+       there. Each bank holds one line, so the P1 hold applies to every pass
+       of the bank.
    * - events
      - registered, taken by the tracker, RAC and forward handler in the cycle
        after P2, and ``EVT_MISS`` also taken by the RAC in P2 (``p2_evt``)
@@ -361,9 +362,10 @@ reader can merge onto a fill or hold the fill's bank.
        in the last three cycles
    * - RAC
      - the direct path with its conditions, the fill engine stages A and B,
-       merges and their closing, readers served from the line buffer,
-       ``rac_filling``, ``rac_served`` and ``rac_merge_closed`` with their
-       registered timing, Unblock at ``EVT_FILL_DONE``
+       the fill register of each bank, merges and their closing, readers
+       served from the line buffer, ``rac_filling``, ``rac_served`` and
+       ``rac_merge_closed`` with their registered timing, Unblock at
+       ``EVT_FILL_DONE``
    * - core ports
      - the request port register and its holds, SRSP retired in arrival
        order behind a WbData until ``EVT_WB_DONE``, response buffers of two
@@ -374,6 +376,13 @@ reader can merge onto a fill or hold the fill's bank.
        forwards ``FwdGetS``, ``FwdGetX`` or ``Inv`` for line B by its record
        of the cluster while the cluster has no transaction open on B. The
        other clusters store and drop their copies.
+
+A Data answer that takes the direct path writes the owner's response in the
+cycle it is in the fabric-in register, and its ``PASS_FILL`` is offered to P0 in
+that cycle. Stage B of the fill engine writes the owner's response and offers
+the pass whenever the bank's fill register is empty. A pass that P0 does not
+take, because P1 is held or a fill is in P2, is loaded into the fill register
+and offered from the next cycle ahead of every other source.
 
 The cores issue RdS, RdX and Upg, store, drop clean lines, write back, and take
 responses and snoops whenever they choose. Every run has a request budget.
@@ -398,10 +407,11 @@ because the home holds the missing request until the forward is answered.
 
 Cover points, which fail the run when they are not reached, confirm that the
 model reaches a merge taken in the cycle its owner's Data is in the fabric-in
-register, a direct fill with a merged reader, a fill through the engine, an
-entry that misses on one line while its fill of the other is still in the bank,
-a GrantAck behind a WbData of the same core, and a forward waiting on a release
-record. A request pass that reaches P2 without a slot is not reached at this
+register, a direct fill with a merged reader, a fill through the engine, a fill
+waiting in its bank's fill register, a new request held at P0 by a fill's tag
+write, an entry that misses on one line while its fill of the other is still in
+the bank, a GrantAck behind a WbData of the same core, and a forward waiting on
+a release record. A request pass that reaches P2 without a slot is not reached at this
 size, because the budget leaves no core enough requests to fill its response
 buffer while a request of its own is in flight.
 
@@ -418,12 +428,15 @@ cycle after the entry's next ``EVT_MISS``, and that miss is sent only once the
 previous fill is done, its Unblock sent and its readers served. Cleared, the
 signal clears only in the cycle after ``EVT_FILL_DONE`` and a miss is sent once
 the readers are served, which gives ``model_remote_forward_stale_filling``
-after 307,106 states. With the signal cleared, setting
+after 614,145 states. With the signal cleared, setting
 ``RETRY_MISS_WHILE_FILLING`` (a miss of an entry whose previous fill is
-unfinished is decided ``EVT_RETRY``) also removes the failure, and the model
-passes in 6,575,995 states. ``WAKE_FORWARD_ON_FILL_DONE`` wakes a waiting
-forward when a missing entry on its line turns remote at ``EVT_FILL_DONE``.
-It has not been run to the end.
+unfinished is decided ``EVT_RETRY``) also removes the failure. Every invariant
+then holds over 5,831,157 states, and the run fails only on the cover point of
+a miss while the previous fill is in the bank, which that rule excludes. These
+two figures come from the ``remote_fill`` checker built as ``make model``
+builds it, with the constants changed. ``WAKE_FORWARD_ON_FILL_DONE`` wakes a
+waiting forward when a missing entry on its line turns remote at
+``EVT_FILL_DONE``. It has not been run to the end.
 
 Results
 -------
@@ -442,46 +455,47 @@ are upper bounds.
    * - ``msg_level``
      - 2 clusters, 1 L1 each, no copies, with progress
      - 425,818
-     - 27 s
+     - 46 s
    * - ``msg_level_reset``
      - as above, one cache reset of cluster 1, with progress
      - 1,797,388
-     - 117 s
+     - 176 s
    * - ``msg_level_replay_home``
      - as above, one copied request or ``PutM``, no progress check
      - 3,765,952
-     - 143 s
+     - 225 s
    * - ``msg_level_replay_fwd``
      - as above, one copied forward, no progress check
      - 4,506,528
-     - 141 s
+     - 238 s
    * - ``compose_abstract``
      - home, 3 abstracted clusters, with progress
      - 881,618
-     - 46 s
+     - 80 s
    * - ``compose_abstract_reset``
      - as above, one cache reset of cluster 2, no progress check
      - 4,582,796
-     - 267 s
+     - 368 s
    * - ``compose_detail``
      - cluster 0 with 2 L1s, 1 abstracted cluster, no progress check
      - 1,372,242
-     - 58 s
+     - 94 s
    * - ``bank_pipe``
      - 1 bank, 2 cores, 1 line, with progress
      - 424,362
-     - 12 s
+     - 15 s
    * - ``remote_fill``
      - 2 banks, 2 cores, 2 lines, requests 2 and 1, no progress check
-     - 6,528,220
-     - 121 s
+     - 5,783,149
+     - 224 s
    * - ``remote_fill_progress``
      - as above, core 1 makes no request, with progress
-     - 311,007
-     - 16 s
+     - 260,889
+     - 21 s
 
-A whole ``make model`` took 30 minutes, about half of it compiling. The
-replay variants, ``compose_abstract_reset``, ``compose_detail`` and
+A whole ``make model`` took 43 minutes at a load average of about 16, of
+which 18 minutes were compiling, and at that load ``compose_abstract_reset``
+ran past five minutes. The replay variants, ``compose_abstract_reset``, ``compose_detail`` and
 ``remote_fill`` leave out the progress check to stay within five minutes.
 A first ``msg_level_reset`` that let either cluster be reset and kept the stale
 messages in the fabric had explored 22 million states in 11 minutes when it was
@@ -549,7 +563,7 @@ The specification left these points open or had to be changed.
     not state the order across entries.
 15. A reader merged in the cycle in which stage B writes the owner's response
     is in both the response, which becomes DataS, and the ``cores`` of the
-    fill pass that P0 takes in that cycle.
+    fill pass that stage B offers in that cycle.
 16. ``rac_filling`` refers to the current request of the entry. It clears in
     the cycle after ``EVT_FILL_DONE`` or the entry's next ``EVT_MISS``,
     whichever comes first, and the next request is sent only once the previous
@@ -696,15 +710,9 @@ Left out
 * The remote fill model has no victims, ``PASS_EVICT`` or write-back buffer,
   one way per set (so every way is never busy), no Nack, timeout or repeated
   answer from the home, no poison and no answer that fails its checks. It
-  leaves out the tag write's read slot and the grant of new requests one cycle
-  in eight. A merge onto an entry whose previous readers are still unserved
-  needs a third requester and is not reached. Starvation, such as a
-  write-back at P0 that never wins the bank's slot ask, is not checked.
-* The remote fill model loads the fill register in the cycle the answer is in
-  the fabric-in register and offers it to P0 from the next cycle. The design
-  now offers ``PASS_FILL`` to P0 in that same cycle and closes P0 in the
-  fill's P2 cycle for its tag write, and the model does not follow this.
-* The remote fill model's stage B writes the owner's response only in a cycle
-  in which P0 takes its fill pass. The design's stage B writes it whenever the
-  bank's fill register is empty and loads the pass into that register if P0
-  does not take it, as the direct path does.
+  leaves out the grant of new requests one cycle in eight. A merge onto an
+  entry whose previous readers are still unserved needs a third requester and
+  is not reached. Starvation, such as a write-back at P0 that never wins the
+  bank's slot ask, is not checked.
+* In the bank and remote fill models the P1 hold ends once the older pass of
+  the set has left P3. The design holds P1 while that pass is in P4 as well.

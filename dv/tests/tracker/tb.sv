@@ -6,6 +6,7 @@ module tb;
   localparam int POOL = 12;
   localparam int WBB_SIZE = 3;
   localparam int GRANT_BOUND = 6000;
+  localparam int RELEASE_BOUND = 3000;
   localparam int SET_KEYS = NUM_BANKS << SET_W;
 
   typedef enum int {
@@ -45,6 +46,8 @@ module tb;
   typedef struct {
     bit main;
     line_addr_t addr;
+    int fill;
+    longint way_since;
     bit victim;
     line_addr_t victim_addr;
     bit wait_merge;
@@ -55,18 +58,36 @@ module tb;
     bit poison;
   } lock_t;
 
+  // a hold that outlives its GrantAck, until the release engine hands the line on
   typedef struct {
     bit active;
+    line_addr_t addr;
+    int fill;
+    bit fill_wait;
+    longint since;
+    longint way_since;
+    longint acked_at;
+    longint fill_at;
+  } record_t;
+
+  typedef struct {
+    bit active;
+    int fill;
     line_addr_t addr;
     msg_type_e msg;
     bit victim_out;
     bit data_in;
     longint data_at;
     longint data_due;
-    bit fill_queued;
+    longint write_due;
     bit lost_race;
+    bit has_data;
+    grant_e grant;
     way_t way;
     int readers[$];
+    int serve[$];
+    longint serve_due;
+    bit fill_done;
   } rac_t;
 
   typedef enum int {
@@ -135,6 +156,7 @@ module tb;
   trk_idx_t lk_owner[NUM_BANKS];
   logic [NUM_BANKS-1:0] lk_remote;
   logic [NUM_BANKS-1:0] lk_mergeable;
+  logic [NUM_WAYS-1:0] lk_locked[NUM_BANKS];
   logic [NUM_BANKS-1:0] done_valid;
   pass_t done_pass[NUM_BANKS];
   logic [NUM_BANKS-1:0] replay_valid;
@@ -157,6 +179,8 @@ module tb;
   logic wbb_retire_d;
   line_addr_t wbb_retire_addr_d;
   logic [NUM_RAC-1:0] rac_filling_d;
+  logic [NUM_TRK-1:0] rac_served_d;
+  logic [NUM_RAC-1:0] rac_merge_closed_d;
 
   // every input of the design changes at the falling edge, so no simulator sees a race with
   // the rising edge that its flops and assertions sample
@@ -185,6 +209,8 @@ module tb;
     wake.wbb_retire <= wbb_retire_d;
     wake.wbb_retire_addr <= wbb_retire_addr_d;
     wake.rac_filling <= rac_filling_d;
+    wake.rac_served <= rac_served_d;
+    wake.rac_merge_closed <= rac_merge_closed_d;
   end
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_io
@@ -194,6 +220,7 @@ module tb;
     assign lk_owner[b] = lookup[b].trk_owner;
     assign lk_remote[b] = lookup[b].trk_remote;
     assign lk_mergeable[b] = lookup[b].trk_mergeable;
+    assign lk_locked[b] = lookup[b].trk_locked_ways;
     assign evt[b].valid = evt_valid_n[b];
     assign evt[b].evt = evt_n[b];
     assign done_valid[b] = done[b].valid;
@@ -223,7 +250,13 @@ module tb;
   request_t req[NUM_TRK];
   lock_t lock[NUM_TRK];
   longint lock_since[NUM_TRK];
+  record_t record[NUM_TRK];
   rac_t rac[NUM_TRK];
+  rac_t loaded[NUM_TRK];
+  int fill_serial;
+  bit fill_complete[int];
+  bit fill_reg[NUM_BANKS];
+  longint way_freed[SET_KEYS][WAYS];
   fwd_t fwd[NUM_FWD];
   wbb_t wbb[$];
   line_addr_t wbb_retire_queue[$];
@@ -241,6 +274,7 @@ module tb;
   trk_idx_t p2_owner[NUM_BANKS];
   logic [NUM_BANKS-1:0] p2_remote;
   logic [NUM_BANKS-1:0] p2_mergeable;
+  logic [NUM_WAYS-1:0] p2_locked[NUM_BANKS];
   int sel[NUM_BANKS];
   err_expect_t err_expect[$];
   int errors_seen;
@@ -248,6 +282,10 @@ module tb;
   int snoops_done;
   int evicts;
   int merges;
+  int merges_refused;
+  int reader_serves;
+  int early_acks;
+  int locked_victims;
   int waits;
   int fwd_waits;
   int fwd_wakes;
@@ -271,6 +309,7 @@ module tb;
   int follows_taken;
   int follows_held;
   bit hold_snoop[NUM_CORES];
+  bit hold_fill[NUM_BANKS];
   int grant_order[$];
   int wake_order[$];
   int replay_count[NUM_TRK];
@@ -337,23 +376,32 @@ module tb;
     return core_t'(t >> TXN_ID_W);
   endfunction
 
-  // the reference lock model: one transaction owns a line, a merged group shares it
-  function automatic int other_holder(input int t, input line_addr_t addr);
+  // reference lock model
+  // one transaction owns a line, or the owner and readers of one fill share it (fill 0 is
+  // none), and a hold lasts through its release record
+  function automatic string other_hold(input int t, input line_addr_t addr, input int fill);
     for (int u = 0; u < NUM_TRK; u++) begin
-      if (u == t) continue;
-      if (lock[u].main && lock[u].addr == addr) return u;
-      if (lock[u].victim && lock[u].victim_addr == addr) return u;
+      bit group = fill != 0 && lock[u].fill == fill;
+      if (u != t && (lock[u].main || lock[u].wait_merge) && lock[u].addr == addr && !group)
+        return $sformatf("entry %0d", u);
+      if (u != t && lock[u].victim && lock[u].victim_addr == addr)
+        return $sformatf("the victim lock of entry %0d", u);
+      if (record[u].active && record[u].addr == addr && !(fill != 0 && record[u].fill == fill))
+        return $sformatf("the release record of entry %0d", u);
     end
-    return -1;
+    return "";
   endfunction
 
-  task automatic take_lock(input int t, input line_addr_t addr, input string what);
-    int other = other_holder(t, addr);
-    check(other < 0, $sformatf(
-          "%s for entry %0d on line %h while entry %0d holds it", what, t, addr, other));
+  task automatic take_lock(input int t, input line_addr_t addr, input string what,
+                           input int fill = 0);
+    string other = other_hold(t, addr, fill);
+    check(other == "", $sformatf(
+          "%s for entry %0d on line %h while %s holds it", what, t, addr, other));
     if (!lock[t].main) lock_since[t] = cycle;
     lock[t].main = 1'b1;
     lock[t].addr = addr;
+    lock[t].fill = fill;
+    lock[t].way_since = cycle;
   endtask
 
   task automatic schedule(input action_t action);
@@ -390,10 +438,12 @@ module tb;
   // bank stand-in: decode of a request or a repeated decode after snoops
   function automatic bank_evt_t new_event(input evt_kind_e kind, input pass_t pass);
     bank_evt_t e = '0;
+    int w = find_way(pass.addr);
     e.kind = kind;
     e.addr = pass.addr;
     e.trk  = pass.trk;
     e.rac  = rac_idx_t'(pass.trk);
+    if (w >= 0) e.way = way_t'(w);
     return e;
   endfunction
 
@@ -425,27 +475,27 @@ module tb;
       return;
     end
     if (!own_lock && op == REQ_RDS && p2_hit[b] && int'(p2_owner[b]) != t && p2_mergeable[b]) begin
-      int owner = int'(p2_owner[b]);
+      int   owner = int'(p2_owner[b]);
+      rac_t home = (rac[owner].active || !loaded[owner].active) ? rac[owner] : loaded[owner];
       // the lookup is a cycle older than the decode, so data may have just arrived
       check(
-          rac[owner].active && rac[owner].msg == MSG_GETS &&
-                (!rac[owner].data_in || cycle - rac[owner].data_at <= 2) &&
-                req[owner].op == REQ_RDS,
+          home.active && home.addr == addr && home.msg == MSG_GETS &&
+                (!home.data_in || cycle - home.data_at <= 2) && req[owner].op == REQ_RDS,
           $sformatf(
           "merge of %0d onto %0d that cannot take it: active %0d msg %s data %0d at %0d op %s",
           t,
           owner,
-          rac[owner].active,
-          rac[owner].msg.name(),
-          rac[owner].data_in,
-          rac[owner].data_at,
+          home.active,
+          home.msg.name(),
+          home.data_in,
+          home.data_at,
           req[owner].op.name()
           ));
       e = new_event(EVT_MERGE, pass);
       e.owner = p2_owner[b];
-      rac[owner].readers.push_back(t);
       lock[t].wait_merge = 1'b1;
-      merges++;
+      lock[t].addr = addr;
+      lock[t].fill = home.fill;
       return;
     end
     if (held) begin
@@ -504,27 +554,30 @@ module tb;
       e = new_event(EVT_MISS, pass);
       e.msg_type = MSG_UPG;
       e.way = way_t'(w);
-      take_lock(t, addr, "miss");
+      fill_serial++;
+      take_lock(t, addr, "miss", fill_serial);
       start_rac(t, addr, MSG_UPG, 1'b1);
       rac[t].way = way_t'(w);
       return;
     end
 
-    // tag miss: a free way, else a victim that is neither busy nor locked
+    // tag miss, locked ways count as busy
     begin
       int pick = -1;
-      for (int v = 0; v < WAYS; v++)
-      if (!dir[key][v].valid && !dir[key][v].busy && pick < 0) pick = v;
+      bit kept_out = 1'b0;
+      for (int v = 0; v < WAYS; v++) begin
+        if (!dir[key][v].busy && p2_locked[b][v]) kept_out = 1'b1;
+        if (!dir[key][v].valid && !dir[key][v].busy && !p2_locked[b][v] && pick < 0) pick = v;
+      end
       if (pick < 0) begin
         for (int v = 0; v < WAYS; v++) begin
-          if (pick < 0 && dir[key][v].valid && !dir[key][v].busy && other_holder(
-                  -1, dir[key][v].addr
-              ) < 0 && fwd_lock(
+          if (pick < 0 && dir[key][v].valid && !dir[key][v].busy && !p2_locked[b][v] && fwd_lock(
                   dir[key][v].addr
               ) < 0)
             pick = v;
         end
       end
+      if (kept_out) locked_victims++;
       if (pick < 0) begin
         e = new_event(EVT_RETRY, pass);
         e.msg_type = msg_type_e'(5'(PASS_REQ));
@@ -533,13 +586,22 @@ module tb;
       e = new_event(EVT_MISS, pass);
       e.msg_type = (op == REQ_RDS) ? MSG_GETS : MSG_GETX;
       e.way = way_t'(pick);
-      take_lock(t, addr, "miss");
+      fill_serial++;
+      take_lock(t, addr, "miss", fill_serial);
       if (dir[key][pick].valid) begin
+        string other;
         e.victim_valid = 1'b1;
         e.victim_addr = dir[key][pick].addr;
         e.victim_dirty = dir[key][pick].state == CL_M;
         e.victim_sharers = dir[key][pick].sharers;
-        check(other_holder(t, e.victim_addr) < 0, "victim chosen on a locked line");
+        other = other_hold(t, e.victim_addr, 0);
+        check(other == "", $sformatf(
+              "victim %h of entry %0d chosen in way %0d while %s holds it",
+              e.victim_addr,
+              t,
+              pick,
+              other
+              ));
         lock[t].victim = 1'b1;
         lock[t].victim_addr = e.victim_addr;
         lock[t].pending = e.victim_sharers;
@@ -554,15 +616,145 @@ module tb;
 
   task automatic start_rac(input int t, input line_addr_t addr, input msg_type_e msg,
                            input bit victim_out);
+    check(!rac[t].active, $sformatf("miss of entry %0d while its last request is at the home", t));
     rac[t].active = 1'b1;
+    rac[t].fill = fill_serial;
     rac[t].addr = addr;
     rac[t].msg = msg;
     rac[t].victim_out = victim_out;
     rac[t].data_in = 1'b0;
     rac[t].data_due = cycle + urand(6, 60);
-    rac[t].fill_queued = 1'b0;
     rac[t].lost_race = 1'b0;
+    rac[t].fill_done = 1'b0;
     rac[t].readers.delete();
+    rac[t].serve.delete();
+  endtask
+
+  // RAC stand-in
+  // the owner's response and the fill pass leave together once the victim is out, and the
+  // merged readers follow from the line buffer
+  function automatic core_rsp_op_e owner_response(input rac_t request, input bit single);
+    if (request.msg == MSG_GETS)
+      return (request.grant == GRANT_S || !single) ? RSP_DATAS : RSP_DATAE;
+    return request.has_data ? RSP_DATAM : RSP_GRANTX;
+  endfunction
+
+  task automatic write_owner(input int t);
+    pass_t pass = '0;
+    int b = addr_bank(rac[t].addr);
+    int key = set_key(rac[t].addr);
+    int w = int'(rac[t].way);
+    bit single = rac[t].readers.size() == 0;
+    check(dir[key][w].busy, $sformatf("fill of entry %0d without a reserved way", t));
+    pass.kind = PASS_FILL;
+    pass.addr = rac[t].addr;
+    pass.trk = trk_idx_t'(t);
+    pass.rac = rac_idx_t'(t);
+    pass.way = way_t'(w);
+    pass.op = req[t].op;
+    pass.has_data = rac[t].has_data;
+    pass.grant = rac[t].grant;
+    pass.cores[trk_core(t)] = 1'b1;
+    foreach (rac[t].readers[i]) pass.cores[trk_core(rac[t].readers[i])] = 1'b1;
+    tb_queue[b].push_front(pass);
+    fill_reg[b] = 1'b1;
+    grant_order.push_back(t);
+    grants++;
+    schedule_install(t, owner_response(rac[t], single), urand(1, 6));
+    rac_served_d[t] <= 1'b1;
+    rac_merge_closed_d[t] <= 1'b1;
+    loaded[t] = rac[t];
+    loaded[t].serve = rac[t].readers;
+    loaded[t].serve_due = cycle + urand(1, 4);
+    rac[t].active = 1'b0;
+  endtask
+
+  task automatic rac_step();
+    for (int t = 0; t < NUM_TRK; t++) begin
+      if (loaded[t].active) begin
+        if (loaded[t].serve.size() > 0 && cycle >= loaded[t].serve_due) begin
+          int r = loaded[t].serve.pop_front();
+          grant_order.push_back(r);
+          grants++;
+          reader_serves++;
+          schedule_install(r, RSP_DATAS, urand(1, 6));
+          rac_served_d[r] <= 1'b1;
+          loaded[t].serve_due = cycle + urand(1, 4);
+        end
+        if (loaded[t].fill_done && loaded[t].serve.size() == 0) loaded[t].active = 1'b0;
+      end
+      if (!rac[t].active) continue;
+
+      // the home answers after any forward it sent for the line was served, and the RAC
+      // sends a request only once the previous one of its entry is finished
+      if (!rac[t].data_in && cycle >= rac[t].data_due && !fwd_busy(
+              rac[t].addr
+          ) && !loaded[t].active) begin
+        rac[t].data_in = 1'b1;
+        rac[t].data_at = cycle;
+        rac[t].has_data = !(rac[t].msg == MSG_UPG && urand(0, 1) == 0 && !rac[t].lost_race &&
+                            l1[trk_core(t)][pool_index(rac[t].addr)] == L1_S);
+        rac[t].grant = (rac[t].msg != MSG_GETS) ? GRANT_M : (urand(0, 1) == 0) ? GRANT_S : GRANT_E;
+        // a busy response buffer or fill register delays the owner's response now and then
+        rac[t].write_due = cycle + ((urand(0, 3) == 0) ? urand(1, 12) : 0);
+        rac_filling_d[t] <= 1'b1;
+      end
+      if (rac[t].data_in && rac[t].victim_out && cycle >= rac[t].write_due && !fill_reg[addr_bank(
+              rac[t].addr
+          )])
+        write_owner(t);
+    end
+  endtask
+
+  // the home sends no forward for a line while its transaction for this cluster is open
+  function automatic bit home_open(input line_addr_t addr);
+    for (int t = 0; t < NUM_TRK; t++) begin
+      if (rac[t].active && rac[t].data_in && rac[t].addr == addr) return 1'b1;
+      if (loaded[t].active && !loaded[t].fill_done && loaded[t].addr == addr) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // every way that a hold keeps is locked once the tracker has seen it, and no other way is
+  // locked but a busy one or one released in the last cycles
+  task automatic check_locked_ways(input line_addr_t addr, input logic [NUM_WAYS-1:0] locked);
+    int key = set_key(addr);
+    bit want[WAYS];
+    bit may[WAYS];
+    check((locked >> WAYS) == '0, $sformatf(
+          "lookup of line %h reports ways %b locked outside the set", addr, locked));
+    for (int v = 0; v < WAYS; v++) begin
+      want[v] = 1'b0;
+      may[v]  = 1'b0;
+    end
+    for (int t = 0; t < NUM_TRK; t++) begin
+      if (lock[t].main && set_key(lock[t].addr) == key) begin
+        int w = find_way(lock[t].addr);
+        if (w >= 0 && !dir[key][w].busy) begin
+          may[w] = 1'b1;
+          if (cycle - lock[t].way_since >= 3) want[w] = 1'b1;
+        end
+      end
+      if (record[t].active && !record[t].fill_wait && set_key(record[t].addr) == key) begin
+        int w = find_way(record[t].addr);
+        if (w >= 0 && !dir[key][w].busy) begin
+          may[w] = 1'b1;
+          if (cycle - record[t].way_since >= 3) want[w] = 1'b1;
+        end
+      end
+    end
+    for (int v = 0; v < WAYS; v++) begin
+      if (want[v])
+        check(locked[v], $sformatf(
+              "lookup of line %h leaves out way %0d, which holds locked line %h",
+              addr,
+              v,
+              dir[key][v].addr
+              ));
+      if (locked[v] && !may[v] && !dir[key][v].busy)
+        check(cycle - way_freed[key][v] <= 3, $sformatf(
+              "lookup of line %h reports way %0d locked, which no hold keeps", addr, v));
+    end
   endtask
 
   task automatic decode_snpdone(input int b, input pass_t pass, output bank_evt_t e);
@@ -618,49 +810,45 @@ module tb;
     dir[key][w].sharers = '0;
     dir[key][w].excl = 1'b0;
     e = new_event(EVT_EVICT_DONE, pass);
-    e.addr = pass.addr;
+    e.way = pass.way;
     lock[t].victim = 1'b0;
-    rac[t].victim_out = 1'b1;
+    way_freed[key][w] = cycle;
     evicts++;
   endtask
 
+  // the RAC has sent the responses, so the fill only installs the line
   task automatic decode_fill(input pass_t pass, output bank_evt_t e);
     int t = int'(pass.trk);
     int key = set_key(pass.addr);
     int w = int'(pass.way);
-    core_vec_t readers = '0;
-    bit single = rac[t].readers.size() == 0;
+    int f = loaded[t].fill;
+    bit single = pass.cores == (core_vec_t'(1) << trk_core(t));
     grant_e grant = pass.grant;
+    string other = other_hold(t, pass.addr, f);
+    check(loaded[t].active && !loaded[t].fill_done && loaded[t].addr == pass.addr, $sformatf(
+          "fill of entry %0d line %h that the RAC has not loaded", t, pass.addr));
+    check(other == "", $sformatf(
+          "fill of line %h for entry %0d while %s holds it", pass.addr, t, other));
     dir[key][w].valid = 1'b1;
     dir[key][w].busy = 1'b0;
     dir[key][w].addr = pass.addr;
     dir[key][w].state = (grant == GRANT_S) ? CL_S : (grant == GRANT_E) ? CL_E : CL_M;
-    readers[trk_core(t)] = 1'b1;
-    foreach (rac[t].readers[i]) readers[trk_core(rac[t].readers[i])] = 1'b1;
-    dir[key][w].sharers = readers;
+    dir[key][w].sharers = pass.cores;
     dir[key][w].excl = single && grant != GRANT_S;
     e = new_event(EVT_FILL_DONE, pass);
-    check(other_holder(t, pass.addr) < 0 || lock[other_holder(t, pass.addr)].wait_merge,
-          "fill of a line another entry holds");
-    grant_order.push_back(t);
-    grants++;
-    // an upgrader that lost its copy meanwhile gets the line with data
-    schedule_install(
-        t, fill_rsp_op(
-        req[t].op, grant, pass.has_data || l1[trk_core(t)][pool_index(pass.addr)] != L1_S, single),
-        urand(1, 8));
-    foreach (rac[t].readers[i]) begin
-      int r = rac[t].readers[i];
-      lock[r].wait_merge = 1'b0;
-      lock[r].main = 1'b1;
-      lock[r].addr = pass.addr;
-      lock_since[r] = cycle;
-      grant_order.push_back(r);
-      grants++;
-      schedule_install(r, RSP_DATAS, urand(1, 8));
+    e.way = pass.way;
+
+    // the owner and the readers not yet acknowledged now hold the line as granted
+    if (lock[t].main && lock[t].fill == f) lock[t].way_since = cycle;
+    foreach (loaded[t].readers[i]) begin
+      int r = loaded[t].readers[i];
+      if (lock[r].wait_merge && lock[r].fill == f) begin
+        lock[r].wait_merge = 1'b0;
+        lock[r].main = 1'b1;
+        lock_since[r] = cycle;
+        lock[r].way_since = cycle;
+      end
     end
-    rac[t].active = 1'b0;
-    rac_filling_d[t] <= 1'b0;
   endtask
 
   task automatic decode_fwd(input int b, input pass_t pass, output bank_evt_t e);
@@ -767,6 +955,11 @@ module tb;
     endcase
   endtask
 
+  // a directed case can keep a fill in its bank's fill register, as a stalled P0 would
+  function automatic bit fill_held(input int b);
+    return hold_fill[b] && tb_queue[b].size() > 0 && tb_queue[b][0].kind == PASS_FILL;
+  endfunction
+
   function automatic bit same_set(input line_addr_t a, input line_addr_t b);
     return set_key(a) == set_key(b);
   endfunction
@@ -831,9 +1024,25 @@ module tb;
     if (m.op == SRSP_GRANTACK) begin
       int t = int'({m.core, m.id});
       if (req[t].active && req[t].granted && !req[t].acked && m.addr == req[t].addr) begin
-        req[t].acked  = 1'b1;
-        lock[t].main  = 1'b0;
-        freed_due[t]  = cycle + 1;
+        check(
+            !record[t].active, $sformatf(
+            "GrantAck of entry %0d taken while its release record holds line %h", t, record[t].addr
+            ));
+        check((lock[t].main || lock[t].wait_merge) && lock[t].addr == m.addr, $sformatf(
+              "GrantAck of entry %0d taken without a hold on line %h", t, m.addr));
+        record[t].active = 1'b1;
+        record[t].addr = m.addr;
+        record[t].fill = lock[t].fill;
+        record[t].fill_wait = lock[t].fill != 0 && !fill_complete.exists(lock[t].fill);
+        record[t].since = lock[t].main ? lock_since[t] : cycle;
+        record[t].way_since = lock[t].main ? lock[t].way_since : cycle;
+        record[t].acked_at = cycle;
+        record[t].fill_at = cycle;
+        if (record[t].fill_wait) early_acks++;
+        req[t].acked = 1'b1;
+        lock[t].main = 1'b0;
+        lock[t].wait_merge = 1'b0;
+        freed_due[t] = cycle + 1;
         acked_addr[t] = m.addr;
         // the core offers its next request on the ID together with the GrantAck
         if (follow_up[t]) begin
@@ -869,6 +1078,7 @@ module tb;
     lock[t].main = 1'b0;
     lock[t].victim = 1'b0;
     lock[t].wait_merge = 1'b0;
+    lock[t].fill = 0;
     lock[t].pending = '0;
     lock[t].snooped = '0;
     lock[t].has_data = 1'b0;
@@ -944,6 +1154,7 @@ module tb;
       int w;
       if (fwd[f].phase != FWD_IDLE || urand(0, 999) >= 4) continue;
       i = urand(0, pool_size - 1);
+      if (home_open(pool[i])) continue;
       key = set_key(pool[i]);
       w = find_way(pool[i]);
       fwd[f].addr = pool[i];
@@ -999,8 +1210,94 @@ module tb;
     end
   endtask
 
+  // a release record starts in the cycle after its GrantAck and ends when the release engine
+  // hands its line on, never while it waits for its fill
+  task automatic follow_records();
+    for (int t = 0; t < NUM_TRK; t++) begin
+      if (!record[t].active) begin
+        check(!alloc.rel_main[t], $sformatf("entry %0d shows a release record without a GrantAck", t
+              ));
+        continue;
+      end
+      if (cycle == record[t].acked_at + 1)
+        check(alloc.rel_main[t], $sformatf(
+              "the GrantAck of entry %0d left no release record on line %h", t, record[t].addr));
+      if (!alloc.rel_main[t]) begin
+        int key = set_key(record[t].addr);
+        int w = find_way(record[t].addr);
+        check(!record[t].fill_wait, $sformatf(
+              "release record of entry %0d handed line %h on before its fill", t, record[t].addr));
+        if (w >= 0) way_freed[key][w] = cycle;
+        record[t].active = 1'b0;
+        continue;
+      end
+      check(
+          alloc.rel_addr[t] == record[t].addr, $sformatf(
+          "release record of entry %0d holds line %h, not %h", t, alloc.rel_addr[t], record[t].addr
+          ));
+      if (!record[t].fill_wait)
+        check(cycle - record[t].fill_at < RELEASE_BOUND, $sformatf(
+              "release record of entry %0d on line %h not handed on after %0d cycles",
+              t,
+              record[t].addr,
+              RELEASE_BOUND
+              ));
+    end
+  endtask
+
+  // events as the RAC sees them, with its status signals a cycle later
+  task automatic rac_events();
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      bank_evt_t e = evt_d[b];
+      int t = int'(e.trk);
+      if (!evt_valid_d[b]) continue;
+      case (e.kind)
+        EVT_MISS: begin
+          rac_filling_d[t] <= 1'b0;
+          rac_served_d[t] <= 1'b0;
+          rac_merge_closed_d[t] <= 1'b0;
+        end
+        EVT_MERGE: begin
+          int owner = int'(e.owner);
+          rac_served_d[t] <= 1'b0;
+          if (wake.rac_merge_closed[owner]) begin
+            lock[t].wait_merge = 1'b0;
+            lock[t].fill = 0;
+            merges_refused++;
+          end else begin
+            check(rac[owner].active && rac[owner].fill == lock[t].fill, $sformatf(
+                  "merge of entry %0d taken after the response of owner %0d", t, owner));
+            rac[owner].readers.push_back(t);
+            merges++;
+          end
+        end
+        EVT_EVICT_DONE: rac[int'(e.rac)].victim_out = 1'b1;
+        EVT_FILL_DONE: begin
+          int r = int'(e.rac);
+          int f = loaded[r].fill;
+          rac_filling_d[r] <= 1'b0;
+          check(loaded[r].active && !loaded[r].fill_done && loaded[r].addr == e.addr, $sformatf(
+                "EVT_FILL_DONE of RAC entry %0d line %h without its fill", r, e.addr));
+          loaded[r].fill_done = 1'b1;
+          fill_complete[f] = 1'b1;
+          for (int u = 0; u < NUM_TRK; u++) begin
+            if (record[u].active && record[u].fill_wait && record[u].fill == f) begin
+              record[u].fill_wait = 1'b0;
+              record[u].fill_at   = cycle;
+              record[u].way_since = cycle;
+            end
+          end
+        end
+        default: ;
+      endcase
+    end
+  endtask
+
   // one clock edge of every model
   task automatic step();
+    follow_records();
+    rac_events();
+
     // handshakes seen at this edge
     for (int c = 0; c < NUM_CORES; c++) begin
       if (srsp_valid_d[c] && srsp_ready[c]) begin
@@ -1088,6 +1385,7 @@ module tb;
         p2_owner[b] = lk_owner[b];
         p2_remote[b] = lk_remote[b];
         p2_mergeable[b] = lk_mergeable[b];
+        p2_locked[b] = lk_locked[b];
         if (lk_mergeable[b]) check(lk_remote[b] && lk_hit[b], "mergeable without a remote lock");
         for (int t = 0; t < NUM_TRK; t++) begin
           if (((lock[t].main && lock[t].addr == p1[b].addr) ||
@@ -1095,7 +1393,11 @@ module tb;
               cycle - lock_since[t] >= 3)
             check(lk_hit[b], $sformatf(
                   "lookup of line %h misses the lock of entry %0d", p1[b].addr, t));
+          if (record[t].active && record[t].addr == p1[b].addr && cycle - record[t].since >= 3)
+            check(lk_hit[b], $sformatf(
+                  "lookup of line %h misses the release record of entry %0d", p1[b].addr, t));
         end
+        check_locked_ways(p1[b].addr, lk_locked[b]);
       end
 
       // P0 takes the source picked for this cycle
@@ -1108,6 +1410,7 @@ module tb;
       end else if (sel[b] == 3 && tb_queue[b].size() > 0) begin
         entering = tb_queue[b].pop_front();
         enter = 1'b1;
+        if (entering.kind == PASS_FILL) fill_reg[b] = 1'b0;
       end
       if (!p1_valid[b] || p1_advance) begin
         p1_valid[b] = enter;
@@ -1123,10 +1426,11 @@ module tb;
       if (!p1_valid[b] || urand(0, 3) != 0) begin
         bit done_left = done_valid[b] && !(sel[b] == 1 && done_ready_d[b]);
         if (done_left && urand(0, 1) == 0) sel[b] = 1;
-        else if (tb_queue[b].size() > 0 && tb_queue[b][0].kind != PASS_REQ) sel[b] = 3;
+        else if (tb_queue[b].size() > 0 && tb_queue[b][0].kind != PASS_REQ && !fill_held(b))
+          sel[b] = 3;
         else if (done_left) sel[b] = 1;
         else if (replay_valid[b] && urand(0, 2) != 0) sel[b] = 2;
-        else if (tb_queue[b].size() > 0) sel[b] = 3;
+        else if (tb_queue[b].size() > 0 && !fill_held(b)) sel[b] = 3;
       end
       // a pass is taken only when P1 is free or moving on next cycle
       if (p1_valid[b] && ((p2_valid[b] && same_set(
@@ -1139,34 +1443,7 @@ module tb;
       replay_ready_d[b] <= sel[b] == 2;
     end
 
-    // RAC stand-in: data arrives, then the fill waits for its victim
-    for (int t = 0; t < NUM_TRK; t++) begin
-      if (!rac[t].active) continue;
-      // the home answers only after any forward it sent for the line was served
-      if (!rac[t].data_in && cycle >= rac[t].data_due && !fwd_busy(rac[t].addr)) begin
-        rac[t].data_in = 1'b1;
-        rac[t].data_at = cycle;
-        rac_filling_d[t] <= 1'b1;
-      end
-      if (rac[t].data_in && rac[t].victim_out && !rac[t].fill_queued &&
-          cycle - rac[t].data_at >= 3) begin
-        pass_t pass = '0;
-        int key = set_key(rac[t].addr);
-        int w = int'(rac[t].way);
-        check(dir[key][w].busy, "fill without a reserved way");
-        pass.kind = PASS_FILL;
-        pass.addr = rac[t].addr;
-        pass.trk = trk_idx_t'(t);
-        pass.rac = rac_idx_t'(t);
-        pass.way = way_t'(w);
-        pass.op = req[t].op;
-        pass.has_data = !(rac[t].msg == MSG_UPG && urand(0, 1) == 0 && !rac[t].lost_race &&
-                          l1[trk_core(t)][pool_index(rac[t].addr)] == L1_S);
-        pass.grant = (rac[t].msg == MSG_GETS) ? ((urand(0, 1) == 0) ? GRANT_S : GRANT_E) : GRANT_M;
-        tb_queue[addr_bank(rac[t].addr)].push_front(pass);
-        rac[t].fill_queued = 1'b1;
-      end
-    end
+    rac_step();
 
     // forward stand-in: recalls finish on their own
     for (int f = 0; f < NUM_FWD; f++) begin
@@ -1247,7 +1524,10 @@ module tb;
     int n = 0;
     while (n < limit) begin
       bit busy = 1'b0;
-      for (int t = 0; t < NUM_TRK; t++) if (req[t].active || alloc.busy[t]) busy = 1'b1;
+      for (int t = 0; t < NUM_TRK; t++) begin
+        if (req[t].active || alloc.busy[t] || record[t].active || rac[t].active || loaded[t].active)
+          busy = 1'b1;
+      end
       for (int f = 0; f < NUM_FWD; f++) if (fwd[f].phase != FWD_IDLE) busy = 1'b1;
       for (int c = 0; c < NUM_CORES; c++) if (srsp_queue[c].size() > 0) busy = 1'b1;
       if (!busy && actions.size() == 0 && wbb.size() == 0) return;
@@ -1266,6 +1546,13 @@ module tb;
             req[t].acked,
             req[t].addr
         );
+      if (record[t].active)
+        $display(
+            "tb: entry %0d release record line %h fill wait %0d",
+            t,
+            record[t].addr,
+            record[t].fill_wait
+        );
     end
     fail("the tracker did not drain");
   endtask
@@ -1277,6 +1564,26 @@ module tb;
       n++;
       if (n > limit) fail($sformatf("entry %0d was not granted", t));
     end
+  endtask
+
+  // a miss whose answer the home keeps back for the given cycles
+  task automatic issue_miss(input int c, input int id, input core_req_op_e op,
+                            input line_addr_t addr, input int delay);
+    int t = entry(c, id);
+    issue(c, id, op, addr);
+    while (!rac[t].active) @(posedge clk);
+    rac[t].data_due = cycle + delay;
+  endtask
+
+  // a GrantAck that the tracker must report
+  task automatic stray_grantack(input int c, input int id, input line_addr_t addr);
+    srsp_line_t m = '0;
+    m.core = core_t'(c);
+    m.op   = SRSP_GRANTACK;
+    m.id   = txn_id_t'(id);
+    m.addr = addr;
+    srsp_queue[c].push_back(m);
+    expect_error(SYN_GRANTACK_NONE, c, addr);
   endtask
 
   task automatic release_ack(input int c);
@@ -1326,6 +1633,7 @@ module tb;
       end
     end
     for (int c = 0; c < NUM_CORES; c++) for (int i = 0; i < POOL; i++) l1[c][i] = L1_I;
+    for (int k = 0; k < SET_KEYS; k++) for (int w = 0; w < WAYS; w++) way_freed[k][w] = -100;
     grant_order.delete();
     wake_order.delete();
     for (int t = 0; t < NUM_TRK; t++) replay_count[t] = 0;
@@ -1431,9 +1739,7 @@ module tb;
     hold_ack[2] = 1'b1;
     hold_ack[3] = 1'b1;
     @(posedge clk);
-    issue(0, 1, REQ_RDS, a);
-    while (!rac[entry(0, 1)].active) @(posedge clk);
-    rac[entry(0, 1)].data_due = cycle + 80;
+    issue_miss(0, 1, REQ_RDS, a, 80);
     issue(1, 1, REQ_RDS, a);
     issue(2, 1, REQ_RDS, a);
     issue(3, 1, REQ_RDS, a);
@@ -1480,12 +1786,7 @@ module tb;
       m.addr = pool[3];
       srsp_queue[1].push_back(m);
       expect_error(SYN_SNP_NOT_PENDING, 1, pool[3]);
-      m.core = 3'd6;
-      m.op   = SRSP_GRANTACK;
-      m.id   = 3'd5;
-      m.addr = a;
-      srsp_queue[6].push_back(m);
-      expect_error(SYN_GRANTACK_NONE, 6, a);
+      stray_grantack(6, 5, a);
     end
     expected_errors = errors_seen + 4;
     wait_cycles(40);
@@ -1509,19 +1810,8 @@ module tb;
     issue(5, 2, REQ_RDS, a);
     wait_granted(t, 500);
     wait_cycles(5);
-    begin
-      srsp_line_t m = '0;
-      m.core = 3'd5;
-      m.op   = SRSP_GRANTACK;
-      m.id   = 3'd2;
-      m.addr = pool[5];
-      srsp_queue[5].push_back(m);
-      expect_error(SYN_GRANTACK_NONE, 5, pool[5]);
-      m.id   = 3'd6;
-      m.addr = a;
-      srsp_queue[5].push_back(m);
-      expect_error(SYN_GRANTACK_NONE, 5, a);
-    end
+    stray_grantack(5, 2, pool[5]);
+    stray_grantack(5, 6, a);
     wait_cycles(20);
     check(dut.entries[t].state == bd_trk_pkg::TRK_GRANTED, "a bad GrantAck released the entry");
     release_ack(5);
@@ -1606,9 +1896,7 @@ module tb;
     clear_model();
     hold_ack[4] = 1'b1;
     @(posedge clk);
-    issue(4, 6, REQ_RDX, a);
-    while (!rac[t0].active) @(posedge clk);
-    rac[t0].data_due = cycle + 400;
+    issue_miss(4, 6, REQ_RDX, a, 400);
     wait_cycles(5);
     issue(5, 6, REQ_RDS, a);
     wait_cycles(6);
@@ -1674,6 +1962,84 @@ module tb;
             "grant %0d went to entry %0d, not core %0d", c - 1, grant_order[c-1], c));
   endtask
 
+  task automatic case_grantack_before_data();
+    line_addr_t a = pool[3];
+    int t = entry(3, 4);
+    int expected_errors;
+    $display("tb: a GrantAck before the RAC has served the line is reported");
+    clear_model();
+    hold_ack[3] = 1'b1;
+    @(posedge clk);
+    issue_miss(3, 4, REQ_RDX, a, 200);
+    wait_cycles(10);
+    stray_grantack(3, 4, a);
+    expected_errors = errors_seen + 1;
+    wait_cycles(20);
+    check(errors_seen == expected_errors, $sformatf(
+          "cycle %0d: GrantAck of missing entry %0d sent before its response, %0d %s, %0d %s",
+          cycle,
+          t,
+          errors_seen - expected_errors + 1,
+          "reports where one was expected",
+          srsp_queue[3].size(),
+          "message still queued at the core"
+          ));
+    check(alloc.busy[t] && !alloc.await_ack[t] && !alloc.rel_main[t],
+          "the early GrantAck changed the missing entry");
+    rac[t].data_due = cycle;
+    wait_granted(t, 500);
+    wait_cycles(4);
+    check(alloc.busy[t] && alloc.await_ack[t], "the served entry does not await its GrantAck");
+    release_ack(3);
+    wait_idle(2000);
+    check(l1[3][pool_index(a)] == L1_M, "the writer did not get the line");
+  endtask
+
+  task automatic case_acks_before_fill();
+    line_addr_t a = pool[5];
+    int b = addr_bank(a);
+    int t0 = entry(0, 3);
+    int readers[$] = '{entry(1, 3), entry(2, 3)};
+    int writer = entry(4, 3);
+    int merged = merges;
+    int early = early_acks;
+    int n = 0;
+    $display("tb: owner and readers acknowledge before their fill reaches the bank");
+    clear_model();
+    @(posedge clk);
+    issue_miss(0, 3, REQ_RDS, a, 80);
+    issue(1, 3, REQ_RDS, a);
+    issue(2, 3, REQ_RDS, a);
+    wait_cycles(6);
+    issue(4, 3, REQ_RDX, a);
+    wait_cycles(20);
+    check(merges == merged + 2, $sformatf("expected two merged readers, saw %0d", merges - merged));
+    hold_fill[b] = 1'b1;
+    rac[t0].data_due = cycle;
+    while (!(req[t0].acked && req[readers[0]].acked && req[readers[1]].acked) && n < 500) begin
+      @(posedge clk);
+      n++;
+    end
+    wait_cycles(5);
+    check(loaded[t0].active && !loaded[t0].fill_done, "the fill left its register");
+    check(early_acks == early + 3, $sformatf(
+          "expected three GrantAcks before the fill, saw %0d", early_acks - early));
+    readers.push_back(t0);
+    foreach (readers[i]) begin
+      int t = readers[i];
+      check(alloc.rel_main[t] && alloc.rel_addr[t] == a && !alloc.busy[t], $sformatf(
+            "entry %0d is not idle with a release record after its GrantAck", t));
+    end
+    check(!req[writer].granted, "the writer was granted while the fill was still due");
+    wait_cycles(30);
+    check(!req[writer].granted, "the writer was granted while the fill was still due");
+    grant_order.delete();
+    hold_fill[b] = 1'b0;
+    wait_idle(3000);
+    check(grant_order.size() == 1 && grant_order[0] == writer,
+          "the writer was not served after the fill");
+  endtask
+
   task automatic case_random(input int length);
     $display("tb: random races for %0d cycles", length);
     clear_model();
@@ -1698,6 +2064,7 @@ module tb;
   endtask
 
   initial begin
+    string only;
     rng = 32'h1234_5678;
     if ($value$plusargs("seed=%d", rng)) rng = rng * 32'h9E37_79B9 + 1;
     cycle = 0;
@@ -1709,6 +2076,9 @@ module tb;
     wbb_retire_d = 1'b0;
     wbb_retire_addr_d = '0;
     rac_filling_d = '0;
+    rac_served_d = '0;
+    rac_merge_closed_d = '0;
+    fill_serial = 0;
     alloc_valid_q = '0;
     alloc_req_q = '0;
     lk_valid_d = '0;
@@ -1721,6 +2091,7 @@ module tb;
     p2_valid = '0;
     for (int b = 0; b < NUM_BANKS; b++) begin
       sel[b] = 0;
+      fill_reg[b] = 1'b0;
       lk_addr_d[b] = '0;
       evt_d[b] = '0;
     end
@@ -1729,9 +2100,13 @@ module tb;
       hold_ack[c] = 1'b0;
       hold_snoop[c] = 1'b0;
     end
+    for (int b = 0; b < NUM_BANKS; b++) hold_fill[b] = 1'b0;
     for (int f = 0; f < NUM_FWD; f++) fwd[f].phase = FWD_IDLE;
     for (int t = 0; t < NUM_TRK; t++) begin
       freed_due[t] = -1;
+      record[t].active = 1'b0;
+      rac[t].active = 1'b0;
+      loaded[t].active = 1'b0;
       follow_up[t] = 1'b0;
       follow_cycle[t] = -1;
     end
@@ -1746,17 +2121,26 @@ module tb;
     rst_n = 1'b1;
     @(posedge clk);
 
-    case_two_writers();
-    case_merged_readers();
-    case_bad_snoop_responses();
-    case_grantack_checks();
-    case_victim_upgrade();
-    case_wbb_wait();
-    case_eight_cores();
-    case_forward_order();
-    case_forward_missing_owner();
-    case_ack_frees_entry();
-    case_random(30000);
+    // a case named on the command line runs alone
+    if ($value$plusargs("case=%s", only)) begin
+      case (only)
+        "grantack_before_data": case_grantack_before_data();
+        default: fail($sformatf("no case %s", only));
+      endcase
+    end else begin
+      case_two_writers();
+      case_merged_readers();
+      case_bad_snoop_responses();
+      case_grantack_checks();
+      case_victim_upgrade();
+      case_wbb_wait();
+      case_eight_cores();
+      case_forward_order();
+      case_forward_missing_owner();
+      case_ack_frees_entry();
+      case_acks_before_fill();
+      case_random(30000);
+    end
 
     check(err_expect.size() == 0, $sformatf(
           "%0d expected error reports never came", err_expect.size()));
@@ -1764,6 +2148,9 @@ module tb;
              snoops_done, evicts, merges, waits);
     $display("tb: forward waits %0d, forward wakes %0d, replays %0d, errors %0d", fwd_waits,
              fwd_wakes, replays, errors_seen);
+    $display("tb: refused merges %0d, readers served %0d, GrantAcks before the fill %0d",
+             merges_refused, reader_serves, early_acks);
+    $display("tb: misses that met a locked way %0d", locked_victims);
     finish("tracker");
   end
 
@@ -1783,6 +2170,13 @@ module tb;
               rac[t].data_in,
               rac[t].data_due,
               rac[t].victim_out
+          );
+        if (record[t].active)
+          $display(
+              "tb:   entry %0d release record line %h fill wait %0d",
+              t,
+              record[t].addr,
+              record[t].fill_wait
           );
       end
       for (int f = 0; f < NUM_FWD; f++) begin

@@ -1,0 +1,2 @@
+-f dv/tests/tracker/files.f
++case=grantack_before_data

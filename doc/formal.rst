@@ -422,15 +422,14 @@ and disable themselves while ``rst_n`` is not 1.
        of the same fill, a woken waiter is the first on the line, and the
        pending vector holds exactly the snooped cores that have not answered
      - the ``tracker`` unit testbench and ``dv/tb``
-   * - every top-level test
+   * - ``tracker`` and every top-level test
      - ``bd_trk_lock_chk``: one lock holder on every line (``a_one_holder``)
        and the properties of the ``bd_trk_lock_entry`` and
        ``bd_trk_lock_release`` proofs, with covers of a line held by the
        readers of one fill, of a granted reader next to the record of
        another, and of a waiter woken at a hand-on
-     - ``dv/tb`` through ``dv/bind/checkers.f``. The tracker unit testbench
-       does not bind it, because its bank chooses victims without regard to
-       release records.
+     - the ``tracker`` unit testbench, and ``dv/tb`` through
+       ``dv/bind/checkers.f``
    * - ``io_core_ingress`` and every top-level test
      - ``bd_core_srsp_chk``: each core's SRSP messages leave once, in arrival
        order, against a reference queue

@@ -42,6 +42,18 @@ Targets and tests
        on 4,651 ends, the worst at the lookup outputs, which synthesis meets
        by 25 ps. The tracker is unlikely to sign off on this die without
        work on those paths.
+   * - ``tracker_early_grantack`` fails
+       (``make test ONLY=tracker_early_grantack``).
+     - A GrantAck for a missing entry whose response the RAC has not yet
+       written waits in the core's SRSP queue. The GrantAck rule of
+       ``design.rst`` (Tracker) has it reported with ``SYN_GRANTACK_NONE``,
+       because the entry is neither granted nor served. The test sends the
+       GrantAck of an RdX miss 10 cycles after the miss. Twenty cycles later
+       nothing has been reported, the message is still queued and the
+       entry's ``await_ack`` is clear. The tracker would take the GrantAck
+       once ``rac_served`` is set, as if the core had installed the line.
+       The ``bd_trk_srsp`` proof in ``formal.rst`` describes this waiting, so
+       the rule and the RTL disagree.
    * - Neither whole build is laid out.
      - At 850,837 and 797,022 cells each is far past the size the flow
        takes whole, so layout runs unit by unit.
@@ -129,17 +141,15 @@ Verification gaps
        (``formal.rst``, One lock holder). That a merged reader's owner holds
        the line until the fill is proved only to depth 20, for one owner and
        one reader, and checked in simulation by ``bd_tracker_chk`` and
-       ``bd_trk_lock_chk``, which is bound only in the top-level tests.
-   * - The tracker unit testbench never sets ``rac_served``.
-     - Its core stand-in sends a GrantAck only after the fill pass, so a
-       GrantAck taken while the entry is missing or merged, and a release
-       record waiting for its fill, are exercised only by the top-level tests
-       (``top_remote_bw``, ``top_random_mixed``).
-   * - The tracker unit testbench's bank chooses victims without regard to
-       release records.
-     - The real bank keeps a record's way out of victim choice
-       (``trk_locked_ways``). The tracker checker therefore counts a hold
-       only until the GrantAck.
+       ``bd_trk_lock_chk``, which is bound in the top-level tests and the
+       ``tracker`` unit test.
+   * - The tracker unit testbench takes the end of a release record from
+       ``rel_main``.
+     - It checks that a record begins in the cycle after its GrantAck, keeps
+       its line and way, does not end while its fill is due, and ends within
+       3,000 cycles of the fill, but it does not predict the cycle of the
+       hand-on. Its model ends a victim lock at the eviction, so the victim
+       record that the tracker keeps until the hand-on is not checked.
    * - ``c_fwd_before_unblock`` is reached only by copies of forwards that
        the cluster has already answered (``top_fwd_before_unblock``).
      - The home handles one transaction per line and opens the next only

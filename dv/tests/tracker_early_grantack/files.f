@@ -1,2 +1,2 @@
--f dv/tests/tracker/files.f
+-f dv/tests/tracker/sources.f
 +case=grantack_before_data

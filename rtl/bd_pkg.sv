@@ -1,9 +1,17 @@
 package bd_pkg;
 
-  // geometry
-  localparam int NUM_CORES = 8;
+  // geometry, smaller in the whole-tracker proof
+`ifdef BD_CORE_W
+  localparam int CORE_W = `BD_CORE_W;
+`else
   localparam int CORE_W = 3;
+`endif
+  localparam int NUM_CORES = 1 << CORE_W;
+`ifdef BD_TXN_ID_W
+  localparam int TXN_ID_W = `BD_TXN_ID_W;
+`else
   localparam int TXN_ID_W = 3;
+`endif
   localparam int NUM_CLUSTERS = 8;
   localparam int CLUSTER_W = 3;
   // fabric node ids: clusters 0 to 7, the home (global directory) above them
@@ -12,7 +20,12 @@ package bd_pkg;
   localparam int BANK_W = 2;
   localparam int NUM_WAYS = 16;
   localparam int WAY_W = 4;
+  // addr_bank reads line address bits up to 15, so BD_PA_W must be 22 or more
+`ifdef BD_PA_W
+  localparam int PA_W = `BD_PA_W;
+`else
   localparam int PA_W = 46;
+`endif
   localparam int LINE_OFFSET_W = 6;
   localparam int LINE_ADDR_W = PA_W - LINE_OFFSET_W;
   localparam int BEAT_W = 256;

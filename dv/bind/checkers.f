@@ -10,6 +10,7 @@ rtl/io/bd_fab_out_chk.sv
 rtl/bank/bd_bank_chk.sv
 rtl/bank/bd_data_array_chk.sv
 rtl/trk/bd_tracker_chk.sv
+rtl/trk/bd_trk_lock_holders.sv
 rtl/trk/bd_trk_lock_chk.sv
 rtl/rac/bd_rac_chk.sv
 rtl/wbb/bd_wbb_chk.sv

@@ -215,8 +215,7 @@ module bd_tracker_lock_formal
           end
           EVT_RETRY: begin
             assume (target.bank == bank_t'(b));
-            assume (target.state inside {TRK_QUEUED, TRK_SNP_DONE} ||
-                    target.vstate == VIC_WAIT);
+            assume (target.state inside {TRK_QUEUED, TRK_SNP_DONE} || target.vstate == VIC_WAIT);
           end
           EVT_EVICT_DONE: begin
             assume (target.bank == bank_t'(b));
@@ -241,97 +240,33 @@ module bd_tracker_lock_formal
     end
   end
 
-  // The request each hold belongs to: its entry and a count of that entry's requests,
-  // or for a merged reader the owner's request. A release record keeps the request of
-  // the hold it took over. The count wraps at four, so only holds four requests of
-  // one entry apart could be taken for one request.
+  // Holds of one line by two requests. The request count wraps at four to keep the
+  // state small, so holds four requests of one entry apart would pass for one request.
+  localparam int SERIAL_W = 2;
+
   typedef struct packed {
     trk_idx_t entry;
-    logic [1:0] serial;
+    logic [SERIAL_W-1:0] serial;
   } request_t;
 
-  logic [NUM_TRK-1:0] allocated;
-  logic [1:0] serial_q[NUM_TRK];
-  request_t request_q[NUM_TRK];
-  request_t record_q[NUM_TRK];
-  logic [NUM_TRK-1:0] record_seen_q;
-  logic [NUM_TRK-1:0] merged_seen_q;
   request_t request[NUM_TRK];
   request_t record[NUM_TRK];
-
-  always_comb begin
-    allocated = '0;
-    for (int c = 0; c < NUM_CORES; c++) begin
-      if (alloc_valid[c]) allocated[{core_t'(c), alloc.req[c].id}] = 1'b1;
-    end
-    for (int e = 0; e < NUM_TRK; e++) begin
-      record[e] = record_q[e];
-      if (entries[e].release_main && !record_seen_q[e]) record[e] = request_q[e];
-    end
-    for (int e = 0; e < NUM_TRK; e++) begin
-      request[e] = request_q[e];
-      if (entries[e].state == TRK_MERGED && !merged_seen_q[e]) begin
-        if (holds_line(entries[entries[e].merge_owner].state) &&
-            entries[entries[e].merge_owner].addr == entries[e].addr)
-          request[e] = request_q[entries[e].merge_owner];
-        else request[e] = record[entries[e].merge_owner];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int e = 0; e < NUM_TRK; e++) begin
-      if (!rst_n) begin
-        serial_q[e] <= '0;
-        request_q[e] <= '0;
-        record_q[e] <= '0;
-        record_seen_q[e] <= 1'b0;
-        merged_seen_q[e] <= 1'b0;
-      end else begin
-        record_q[e] <= record[e];
-        record_seen_q[e] <= entries[e].release_main;
-        request_q[e] <= request[e];
-        merged_seen_q[e] <= entries[e].state == TRK_MERGED;
-        if (allocated[e]) begin
-          serial_q[e]  <= serial_q[e] + 1'b1;
-          request_q[e] <= '{entry: trk_idx_t'(e), serial: serial_q[e] + 1'b1};
-        end
-      end
-    end
-  end
-
-  // holds on one line by two requests
-  logic [NUM_TRK-1:0] main_hold;
-  logic [NUM_TRK-1:0] victim_lock;
   logic [NUM_TRK-1:0] clash;
 
-  always_comb begin
-    for (int e = 0; e < NUM_TRK; e++) begin
-      main_hold[e]   = holds_line(entries[e].state);
-      victim_lock[e] = holds_victim(entries[e].vstate, entries[e].release_victim);
-    end
-    for (int e = 0; e < NUM_TRK; e++) begin
-      clash[e] = (main_hold[e] && entries[e].release_main &&
-                  entries[e].rel_addr == entries[e].addr) ||
-          (victim_lock[e] && ((main_hold[e] && entries[e].addr == entries[e].victim_addr) ||
-                              (entries[e].release_main &&
-                               entries[e].rel_addr == entries[e].victim_addr)));
-      for (int f = 0; f < NUM_TRK; f++) begin
-        if (f != e) begin
-          if (victim_lock[e] && held(entries[f], entries[e].victim_addr)) clash[e] = 1'b1;
-          if (main_hold[e] && main_hold[f] && entries[f].addr == entries[e].addr &&
-              request[e] != request[f])
-            clash[e] = 1'b1;
-          if (main_hold[e] && entries[f].release_main && entries[f].rel_addr == entries[e].addr &&
-              request[e] != record[f])
-            clash[e] = 1'b1;
-          if (entries[e].release_main && entries[f].release_main &&
-              entries[f].rel_addr == entries[e].rel_addr && record[e] != record[f])
-            clash[e] = 1'b1;
-        end
-      end
-    end
-  end
+  bd_trk_lock_holders #(
+      .SERIAL_W(SERIAL_W)
+  ) u_holders (
+      .clk(clk),
+      .rst_n(rst_n),
+      .alloc_valid(alloc_valid),
+      .alloc_req(alloc.req),
+      .entries(entries),
+      .request(request),
+      .record(record),
+      .clash(clash),
+      .shared(),
+      .record_shared()
+  );
 
   logic checking;
 
@@ -342,11 +277,11 @@ module bd_tracker_lock_formal
 
   // The invariants below make the property inductive. They are those of the entry,
   // merge and release proofs, with the merged reader tied to its owner's request.
-  logic [NUM_TRK-1:0] entry_ok;
-  logic [NUM_TRK-1:0] merged_ok;
+  logic [  NUM_TRK-1:0] entry_ok;
+  logic [  NUM_TRK-1:0] merged_ok;
   logic [NUM_BANKS-1:0] hand_on_ok;
-  logic [NUM_TRK-1:0] due_ok;
-  logic [NUM_TRK-1:0] lines_ok;
+  logic [  NUM_TRK-1:0] due_ok;
+  logic [  NUM_TRK-1:0] lines_ok;
 
   always_comb begin
     for (int e = 0; e < NUM_TRK; e++) begin
@@ -375,7 +310,7 @@ module bd_tracker_lock_formal
       merged_ok[e] = entries[e].state != TRK_MERGED ||
           (entries[e].merge_owner != trk_idx_t'(e) &&
            ((owner.state == TRK_MISS && owner.addr == entries[e].addr &&
-             request[e] == request_q[entries[e].merge_owner]) ||
+             request[e] == u_holders.request_q[entries[e].merge_owner]) ||
             (owner.release_main && owner.rel_fill_wait && owner.rel_addr == entries[e].addr &&
              owner.rel_fill_rac == entries[e].merge_owner &&
              request[e] == record[entries[e].merge_owner])));
@@ -388,7 +323,9 @@ module bd_tracker_lock_formal
     assign named = entries[u_tracker.g_release[b].u_release.b_index_q];
     assign hand_on_ok[b] = !(u_tracker.g_release[b].u_release.b_valid_q &&
                              u_tracker.g_release[b].u_release.b_main_q) ||
-        (named.release_main && !named.rel_fill_wait && addr_bank(named.rel_addr) == bank_t'(b));
+        (named.release_main && !named.rel_fill_wait && addr_bank(
+        named.rel_addr
+    ) == bank_t'(b));
   end
 
   // Immediate forms hold in the same cycle, so the induction needs one step fewer than
@@ -415,8 +352,9 @@ module bd_tracker_lock_formal
       for (int f = 0; f < NUM_TRK; f++) begin
         if (f != e && entries[e].state == TRK_WAIT_LINE && held(entries[f], entries[e].addr))
           contended[e] = 1'b1;
-        if (f != e && entries[e].state == TRK_GRANTED && request[e].entry == trk_idx_t'(f) &&
-            held(entries[f], entries[e].addr))
+        if (f != e && entries[e].state == TRK_GRANTED && request[e].entry == trk_idx_t'(f) && held(
+                entries[f], entries[e].addr
+            ))
           shared[e] = 1'b1;
       end
     end

@@ -187,6 +187,16 @@ Properties
      - bounded, depth 20
      - pass
      - 51 s
+   * - ``bd_tracker`` whole, 2 cores of 2 IDs (4 entries), 16-bit line
+       addresses, four lines in two banks
+     - Every hold on a line (request lock, release record, victim lock,
+       victim record) belongs to one request, or to one request and the
+       readers merged on its fill. A victim lock or victim record shares its
+       line with no other hold.
+     - smtbmc bitwuzla
+     - unbounded, k-induction with k = 1
+     - pass
+     - 67 s
    * - ``bd_core_srsp``, one core, queue depth 2 and depth 4
      - The followed message leaves after exactly the messages ahead of it,
        with its own core, opcode, tag, ID, address and poison. Nothing leaves
@@ -212,7 +222,8 @@ Properties
 Times are the wall-clock times that ``make formal`` printed on the project
 machine, partly while it was loaded. The cover tasks take 1 s to 6 s each,
 except 11 s for ``bd_fwd_window``, 10 s for ``bd_rac``, 22 s for ``bd_wbb``,
-24 s for ``bd_trk_srsp`` and 72 s for ``bd_trk_lock_release``. Run one task at
+24 s for ``bd_trk_srsp``, 68 s for ``bd_tracker_lock`` and 72 s for
+``bd_trk_lock_release``. Run one task at
 a time, the whole target took up to 8 minutes on the loaded machine.
 
 Environment assumptions
@@ -331,9 +342,97 @@ One lock holder
 ---------------
 
 A hold of entry e on line L is a request lock (snooping, missing or
-granted), a release record, a victim lock or a victim record. The rule that
-L has one holder, or only the holds of one request and the readers merged on
-its fill, is composed from the tracker proofs and the bank's contract:
+granted), a release record, a victim lock or a victim record. Each hold
+belongs to a request. An allocation starts a new request of its entry, a
+merged reader joins the request of its owner's hold on the line, and a
+release record keeps the request of the hold it took over. The rule is that
+two holds of one line belong to one request, so a line has one holder or
+only the holds of one request and the readers merged on its fill. A victim
+lock or victim record shares its line with no other hold, and an entry never
+holds its request's line and a record or victim on the same line.
+``bd_trk_lock_holders`` keeps the requests and reports each entry whose
+holds break the rule. ``bd_trk_lock_chk`` uses it in simulation with a 32-bit
+request count, and the proof below with a 2-bit count.
+
+Whole tracker
+~~~~~~~~~~~~~
+
+``bd_tracker_lock`` proves the rule on ``bd_tracker`` with all its parts,
+built with ``BD_CORE_W=1``, ``BD_TXN_ID_W=1`` and ``BD_PA_W=22``: 2 cores of
+2 IDs (4 entries) and 16-bit line addresses. The forward entries, banks, ways
+and RAC entries keep their full counts. Requests, events, write-back
+retirements and snoop responses name four lines, two of one set in bank 1
+and two of one set in bank 2, and banks 0 and 3 send no events. The tracker
+compares lines only for equality, by bank and by set, so these stand for all
+of them. Snoop response data are zero, because no hold depends on them.
+
+The bank side is free except for the bank's contract. A bank reports events
+only on lines of its own bank and only for an entry whose pass it decoded:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Sent only when
+   * - ``EVT_GRANT``, ``EVT_SNOOP``, ``EVT_MISS``
+     - the entry is queued or its completion pass is in the bank, the event
+       is on the entry's line, and the tracker's lookup of that line reports
+       no hit or the entry itself as the owner
+   * - victim of ``EVT_MISS``
+     - the victim is another line of the set that no entry holds
+   * - ``EVT_WAIT``
+     - the entry is queued (a completion pass is never told to wait)
+   * - ``EVT_MERGE``
+     - the entry is queued, and unless the RAC has closed merging on the
+       owner, the owner is another entry that holds the line by its miss or
+       by its release record waiting for that miss's fill
+   * - ``EVT_RETRY``
+     - the entry is queued, its completion pass is in the bank, or its victim
+       waits for eviction
+   * - ``EVT_EVICT_DONE``
+     - the entry's victim waits for eviction
+   * - ``EVT_FILL_DONE``
+     - the RAC fills a miss that a bank decided and that is not yet filled,
+       naming the missing entry as ``trk`` and ``rac``, and a missing entry's
+       victim is out
+
+Ingress allocates only an entry that is not busy, and never on the line of
+that entry's release record. The RAC reports an entry served only once its
+victim is out. Snoop responses, GrantAcks, ready signals, forward results,
+``rac_filling`` and ``rac_merge_closed`` are free.
+
+The bank decides from its P1 lookup, some cycles before its event reaches
+the tracker. The P1 hold keeps every other decision on the set out of that
+window, and a fill or a GrantAck adds holds only on a line that is already
+held, so a line that the lookup found free is still free when the event
+arrives. The proof therefore asks the lookup in the cycle of the event.
+
+The property ``a_one_holder`` is a clocked ``assert property``. The
+induction is strengthened by immediate assertions, in the same cycle, of the
+rule itself and of these invariants:
+
+* The victim and record fields of each entry agree as the
+  ``bd_trk_lock_entry`` proof shows, and a busy entry has no record on its
+  own request's line.
+* A merged reader's owner holds the reader's line, in the reader's request,
+  by its miss or by a release record that waits for its own fill.
+* A miss that the RAC has yet to fill is held by its entry's miss or by that
+  entry's record waiting for the fill.
+* Stage B of each release engine hands on only a held record of its bank
+  that does not wait for its fill.
+* Every held line is one of the four.
+
+Without the lookup rule the run fails at step 4 with two requests on one
+line. With the release engine allowed to hand on a waiting record, the
+hand-on invariant fails at step 5. The cover task reaches, at step 7, a
+request waiting on a held line while two readers hold lines granted at the
+fills of their owners' misses.
+
+Full size
+~~~~~~~~~
+
+At full size the rule is composed from the part proofs and the bank's
+contract:
 
 1. By the ``bd_trk_lock_entry`` proof a hold begins in one of five ways: the
    bank's ``EVT_GRANT``, ``EVT_SNOOP`` or ``EVT_MISS`` for a pass of e's
@@ -366,15 +465,11 @@ its fill, is composed from the tracker proofs and the bank's contract:
    record or reservation is left on its line. Its replay takes the lock only
    through step 2.
 
-Step 3's invariant, that a merged reader's owner holds the line from the
-merge to the fill, is proved only to depth 20 (``bd_trk_lock_merge``), for
-one owner and one reader, with the fill's selection copied from
-``bd_tracker``. Simulation checks it for every entry (``a_merged_owner`` in
-``bd_tracker_chk`` and ``a_one_holder`` in ``bd_trk_lock_chk``). The bank's
-rules in steps 2 and 3 are assumptions. No proof runs ``bd_tracker`` whole:
-its sizes come from ``bd_pkg``, not from parameters, and neither the full
-size nor a build with two cores of two IDs reached, within the time limit of
-``make formal``, the depth at which two readers share a fill.
+Step 3's invariant is proved at full size only to depth 20
+(``bd_trk_lock_merge``), for one owner and one reader, with the fill's
+selection copied from ``bd_tracker``. Simulation checks the rule for every
+entry (``a_one_holder`` in ``bd_trk_lock_chk``, and ``a_merged_owner`` in
+``bd_tracker_chk``).
 
 Simulation
 ----------
@@ -440,6 +535,7 @@ Not covered
 -----------
 
 The two beats of a data line leaving back to back are checked in simulation
-only (``bd_core_egress_chk``). Of the rule that a line has one lock holder,
-the merged readers' part (step 3 of `One lock holder`_) is proved only to a
-bound, and ``bd_tracker`` is not run whole.
+only (``bd_core_egress_chk``). The rule that a line has one lock holder is
+proved unbounded on the whole tracker only at the size of `Whole tracker`_.
+At full size its merged readers' part (step 3 of `Full size`_) is proved only
+to a bound.

@@ -123,13 +123,16 @@ Verification gaps
        copy lifetime would let such a copy through. Only the reduced build's
        64-cycle sweep makes that possible, and no test does it.
    * - The rule that a line has one lock holder (or only the readers of one
-       fill) is proved in parts, not on ``bd_tracker`` as a whole.
-     - The lookup, the lock fields of an entry and the release engines are
-       proved unbounded, and the bank's P1 hold and decode rules are assumed
-       (``formal.rst``, One lock holder). That a merged reader's owner holds
-       the line until the fill is proved only to depth 20, for one owner and
-       one reader, and checked in simulation by ``bd_tracker_chk`` and
-       ``bd_trk_lock_chk``, which is bound only in the top-level tests.
+       fill) is proved on the whole ``bd_tracker`` only at 2 cores of 2 IDs
+       with four lines (``bd_tracker_lock``).
+     - That proof is unbounded, but besides the bank's P1 hold and decode
+       rules it assumes the contracts of ingress and the RAC, asks the
+       bank's lookup in the cycle of the event rather than in P1, and counts
+       each entry's requests modulo 4. At full size the rule is composed from
+       the part proofs (``formal.rst``, One lock holder), in which a merged
+       reader's owner holding the line until the fill is proved only to
+       depth 20. Simulation checks the rule in the top-level tests only
+       (``bd_trk_lock_chk``).
    * - The tracker unit testbench never sets ``rac_served``.
      - Its core stand-in sends a GrantAck only after the fill pass, so a
        GrantAck taken while the entry is missing or merged, and a release

@@ -211,9 +211,10 @@ Properties
        the entry it names, when the interface rules let it count, and
        nothing else does. Its data goes to that entry's buffer. A GrantAck
        that is taken frees exactly its own entry, and only once that entry
-       is granted with no release record or victim lock left. A GrantAck
-       for an entry still being filled, or still handing on its last locks,
-       waits. A response that does not count is reported in the next cycle.
+       is granted, or served by the RAC, with no release record or victim
+       lock left. A GrantAck for such an entry that is still handing on its
+       last locks waits. A response that does not count is reported in the
+       next cycle.
      - smtbmc yices
      - unbounded, k-induction with k = 2
      - pass

@@ -42,18 +42,6 @@ Targets and tests
        on 4,651 ends, the worst at the lookup outputs, which synthesis meets
        by 25 ps. The tracker is unlikely to sign off on this die without
        work on those paths.
-   * - ``tracker_early_grantack`` fails
-       (``make test ONLY=tracker_early_grantack``).
-     - A GrantAck for a missing entry whose response the RAC has not yet
-       written waits in the core's SRSP queue. The GrantAck rule of
-       ``design.rst`` (Tracker) has it reported with ``SYN_GRANTACK_NONE``,
-       because the entry is neither granted nor served. The test sends the
-       GrantAck of an RdX miss 10 cycles after the miss. Twenty cycles later
-       nothing has been reported, the message is still queued and the
-       entry's ``await_ack`` is clear. The tracker would take the GrantAck
-       once ``rac_served`` is set, as if the core had installed the line.
-       The ``bd_trk_srsp`` proof in ``formal.rst`` describes this waiting, so
-       the rule and the RTL disagree.
    * - Neither whole build is laid out.
      - At 850,837 and 797,022 cells each is far past the size the flow
        takes whole, so layout runs unit by unit.
@@ -145,6 +133,14 @@ Verification gaps
        reader's owner holding the line until the fill is proved only to
        depth 20. Simulation checks the rule in the top-level tests and the
        ``tracker`` unit test (``bd_trk_lock_chk``).
+   * - The whole-tracker proof assumes that a merge names, as its owner, the
+       entry whose miss is still unfilled (``bd_tracker_lock``).
+     - The lookup names the lowest-numbered holder of the line, which can be
+       a merged reader's release record. A merge onto it would never be
+       served. That needs a merge decided while a reader of the line is
+       already served, and the RAC serves a merged reader only once the
+       owner's fill runs, when the lookup no longer reports the line
+       mergeable. This argument is not proved.
    * - The tracker unit testbench takes the end of a release record from
        ``rel_main``.
      - It checks that a record begins in the cycle after its GrantAck, keeps

@@ -84,7 +84,8 @@ module bd_srsp_trk_formal
            (mine.state inside {TRK_MISS, TRK_MERGED} && served[own[c]])) &&
           mine.addr == srsp[c].addr && !mine.release_main && !mine.release_victim;
       held[c] = srsp[c].op == SRSP_GRANTACK && mine.addr == srsp[c].addr && !acks[c] &&
-          mine.state inside {TRK_GRANTED, TRK_MISS, TRK_MERGED};
+          (mine.state == TRK_GRANTED ||
+           (mine.state inside {TRK_MISS, TRK_MERGED} && served[own[c]]));
     end
   end
 
@@ -94,7 +95,7 @@ module bd_srsp_trk_formal
         // a response clears exactly its own core's bit in its own entry, once
         assert (count_column[c] == ((fire[c] && counts[c]) ? (NUM_TRK'(1) << tag_entry[c]) : '0));
 
-        // a GrantAck waits until the RAC has served its entry and its last locks are handed on
+        // a granted or served entry's GrantAck waits until its last locks are handed on
         if (srsp_valid[c] && held[c]) assert (!srsp_ready[c]);
         if (!srsp_valid[c]) assert (srsp_ready[c]);
       end

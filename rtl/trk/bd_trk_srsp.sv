@@ -67,10 +67,9 @@ module bd_trk_srsp
           !entries[gack_entry[c]].release_victim;
 
       // The entry frees when its GrantAck is taken, so the GrantAck waits while the
-      // entry's last release record or its victim lock is still being handed on. A
-      // GrantAck before the RAC has written the entry's line waits for that.
-      gack_wait[c] = srsp_valid[c] && is_gack[c] && gack_line[c] && !gack_ok[c] &&
-          (entries[gack_entry[c]].state inside {TRK_GRANTED, TRK_MISS, TRK_MERGED});
+      // entry's last release record or its victim lock is still being handed on. One
+      // before the RAC has written the entry's line answers no grant and is reported.
+      gack_wait[c] = srsp_valid[c] && is_gack[c] && gack_line[c] && gack_open[c] && !gack_ok[c];
       gack_bad[c] = srsp_valid[c] && is_gack[c] && !gack_ok[c] && !gack_wait[c];
     end
   end

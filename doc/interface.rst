@@ -388,8 +388,9 @@ the poison bit (``crc_hdr`` and ``crc_dat`` in ``bd_pkg``).
 The fabric round trip is counted at the block's ports, from the cycle a GetS
 is taken on the REQ port to the first cycle its Data is presented on the DAT
 port, with the home's own work included. Performance figures assume a round
-trip of 120 cycles. The fabric may deliver a message more than once, and
-every copy arrives within 1,024 cycles of the sending of the original.
+trip of 120 cycles. The fabric delivers every message intact at least once.
+It may also deliver copies of a message, corrupted or not, and every copy
+arrives within 1,024 cycles of the sending of the original.
 
 Every message about a request (Data, GrantX, Nack, Unblock, and the forwards
 with their answers) carries the requester's tag unchanged. A PutM carries a

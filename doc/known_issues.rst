@@ -2,7 +2,8 @@ Known issues
 ============
 
 Each entry is a missed target, a failing test kept in the suite, a check that
-is not run, or a weakness found by a test, a probe or by reading the design.
+is not run, a weakness found by a test, a probe or by reading the design, or a
+limit that the specification sets.
 A test marked ``known`` in ``dv/tests/tests.txt`` runs in every ``make test``
 but does not fail it.
 
@@ -65,10 +66,6 @@ Design weaknesses
 
    * - Item
      - Reason
-   * - A request whose only answer is lost or corrupted on the fabric waits
-       forever.
-     - The RAC has no answer timeout. The specified fabric delivers every
-       message, and the testbench's faults are copies added to the traffic.
    * - The tracker synthesized alone takes 275,320 cells and meets 384 MHz
        by 41 ps (``make synth-unit UNIT=bd_tracker``), which is still large
        for one layout and has not been laid out.
@@ -155,3 +152,18 @@ Verification gaps
        a fill's Data and its Unblock. The test shows that such a copy is
        dropped, counted as a replay and not answered, and that the fill
        completes.
+
+Limits of the specification
+---------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Reason
+   * - A request whose only answer is lost, or arrives only corrupted, waits
+       forever.
+     - The RAC has no answer timeout, because ``interface.rst`` requires a
+       fabric that delivers every message intact at least once. The
+       testbench's faults are copies added to the traffic.

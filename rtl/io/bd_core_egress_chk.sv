@@ -122,9 +122,11 @@ module bd_core_egress_chk
           write |=> (slot_state_q[c][s] == WRITTEN && !claim && !write && !give_back) until_with
           read);
 
+      // |-> ##1 rather than |=>, because the coverage simulator gives every instance of
+      // a |=> one copy of the antecedent when it names a signal of the generate block
       a_free_after_read :
       assert property (@(posedge clk) disable iff (!rst_n)
-          read || give_back |=> slot_state_q[c][s] == FREE);
+          read || give_back |-> ##1 slot_state_q[c][s] == FREE);
 
       if (c == 0 && s == 0) begin : g_cover
         c_bank_slot :

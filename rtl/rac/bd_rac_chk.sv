@@ -78,16 +78,18 @@ module bd_rac_chk
       ub_hdr
   ));
 
+  // The passes are copied to a packed array declared here, outside the generate block.
+  // The coverage simulator does not build $stable of an element of an unpacked array,
+  // and it gives every instance one $stable history of a signal declared in the block.
+  pass_t [NUM_BANKS-1:0] bank_pass;
+
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_fill
-    // one bank's pass as a plain vector, because $stable of an element of an unpacked
-    // array does not build under the coverage simulator
-    pass_t bank_pass;
-    assign bank_pass = fill_pass[b];
+    assign bank_pass[b] = fill_pass[b];
 
     a_fill_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
       fill_valid[b] && !fill_ready[b] |=> fill_valid[b] && $stable(
-        bank_pass
+        bank_pass[b]
     ));
 
     a_fill_bank :

@@ -68,19 +68,23 @@ module tb;
   req_tag_t tag_of[NUM_FWD];
   logic [SEQ_W-1:0] next_seq;
 
+  // The caller drops valid after the last forward. Clearing it here would give valid two
+  // nonblocking assignments in one time step, the clear and the next forward's set, and
+  // the coverage simulator lets the clear win.
   task automatic send_forward(input int n);
-    fwd_in.valid <= 1'b1;
-    fwd_in.hdr <= '0;
-    fwd_in.hdr.msg_type <= MSG_FWDGETX;
-    fwd_in.hdr.src <= HOME_NODE;
-    fwd_in.hdr.dst <= node_t'(CLUSTER);
-    fwd_in.hdr.addr <= line_of[n];
-    fwd_in.hdr.tag <= tag_of[n];
-    fwd_in.hdr.seq <= next_seq;
-    fwd_in.hdr.dst_epoch <= EPOCH;
+    fab_hdr_t hdr;
+    hdr = '0;
+    hdr.msg_type = MSG_FWDGETX;
+    hdr.src = HOME_NODE;
+    hdr.dst = node_t'(CLUSTER);
+    hdr.addr = line_of[n];
+    hdr.tag = tag_of[n];
+    hdr.seq = next_seq;
+    hdr.dst_epoch = EPOCH;
     next_seq = next_seq + 1'b1;
+    fwd_in.valid <= 1'b1;
+    fwd_in.hdr   <= hdr;
     do @(posedge clk); while (!fwd_in.ready);
-    fwd_in.valid <= 1'b0;
   endtask
 
   // banks: every pass is answered FWDR_WBB naming the buffer entry of the same number
@@ -259,6 +263,7 @@ module tb;
 
     // the intake fills the lowest free entry, so forward n takes entry n
     for (int f = 0; f < NUM_FWD; f++) send_forward(f);
+    fwd_in.valid <= 1'b0;
 
     while (rounds < ROUNDS && cyc < TIMEOUT / 2) @(posedge clk);
     if (rounds < ROUNDS) fail($sformatf("high entry read in %0d rounds of %0d", rounds, ROUNDS));

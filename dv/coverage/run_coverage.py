@@ -13,7 +13,7 @@ sys.path.insert(0, os.path.join(ROOT, "dv"))
 from run_tests import read_list  # noqa: E402
 
 CONFIG = os.path.join("dv", "coverage", "coverage.vlt")
-ASSERT_OFF = os.path.join("dv", "coverage", "bd_cov_assert_off.sv")
+CHECK_PAST = os.path.join("dv", "coverage", "check_past.py")
 BUILD_PREFIXES = ("+define+", "+incdir+", "+libext+")
 VERILATOR_FLAGS = ["--cc", "--exe", "--main", "--timing", "--assert",
                    "-Wno-fatal", "-Wno-lint", "-Wno-style",
@@ -94,13 +94,15 @@ def write_makefile(path, out, groups, runs, verilator):
             handle.write("\n".join(group["build"]) + "\n")
         command = [verilator] + VERILATOR_FLAGS + [CONFIG,
             "-Mdir", os.path.join(folder, "obj"), "-f", os.path.join(folder, "build.f")]
-        command += [ASSERT_OFF] + group["cfiles"]
+        command += group["cfiles"]
+        check = [sys.executable, CHECK_PAST, os.path.join(folder, "obj")]
         verilate, compile = f"verilate-{group['name']}", f"compile-{group['name']}"
         lines += [
             f".PHONY: {verilate} {compile}",
             f"{verilate}:",
             f"\t@echo 'verilate {group['name']}'",
             f"\t@{shlex.join(command)} > {folder}/verilate.log 2>&1",
+            f"\t@{shlex.join(check)} >> {folder}/verilate.log 2>&1",
             f"{compile}: {verilate}",
             f"\t@echo 'compile {group['name']}'",
             f"\t+@$(MAKE) -C {folder}/obj -f Vtb.mk OPT_FAST=-O1 Vtb > {folder}/compile.log 2>&1",

@@ -9,13 +9,10 @@ points of the test plan, which are SVA cover properties in bound modules under
 ``dv/bind/``. ``make coverage`` does all of this and fails unless the merged
 figures meet the target below and every cover point is hit.
 
-The coverage build turns the concurrent assertions off and keeps the cover
-properties on (``dv/coverage/bd_cov_assert_off.sv``), because Verilator
-reports two checker properties as failed where the regression simulator
-passes them (``known_issues.rst``). The assertions are checked by
-``make test``. A test marked ``nocoverage`` in ``tests.txt`` is left out of
-the coverage build. Only ``fwd_wbb_fair`` is, because it fails under
-Verilator while it passes in ``make test``.
+The coverage build keeps the concurrent assertions of the bound checkers on,
+so every run also checks them under Verilator. A test marked ``nocoverage``
+in ``tests.txt`` is left out of the coverage build. No test is marked at
+present.
 
 Measured code
 -------------
@@ -64,8 +61,9 @@ is built once, and the reduced build and each unit test get a model of their
 own.
 
 Every model is verilated with ``--coverage-line --coverage-user --assert
---timing``. Its C++ is compiled with ``OPT_FAST=-O1``, which takes about
-half the compile time of the default ``-Os``. One generated makefile
+--timing``, and ``dv/coverage/check_past.py`` then reads the generated C++
+(`Verilator and the checkers`_). The C++ is compiled with ``OPT_FAST=-O1``,
+which takes about half the compile time of the default ``-Os``. One generated makefile
 holds the verilation, compilation and runs, and is run with
 ``COVERAGE_JOBS`` jobs (2 by default), which the C++ compiles share through
 make's job server. Each run gets ``+seed=N`` and ``+verilator+seed+N`` and is
@@ -118,6 +116,8 @@ The target fails when any of the following holds:
 * the line or the branch figure of ``lcov --summary`` is under 90%
 * that summary or the annotated sources cannot be read
 * a run fails or a model does not build
+* the generated C++ of a model gives several instances of an assertion one
+  history written from one of them
 * a source under ``rtl/`` or ``dv/`` changed while the models were built and
   run, since a model can then mix old and new files
 * a cover point was never hit and is not listed under `Points not hit`_
@@ -127,6 +127,32 @@ Some points are reached only on one random stream, and the coverage build
 does not draw the same stream as the simulator of ``make test``.
 
 The target of 90% is fixed and is never lowered to match a result.
+
+Verilator and the checkers
+--------------------------
+
+Two behaviours of Verilator 5.052 differ from the standard and from the
+regression simulator, and the checkers and testbenches are written around
+them.
+
+Verilator keeps a single history for ``$past``, ``$stable`` or the antecedent
+of ``|=>`` when the expression names a signal declared inside a generate
+block, and fills it from the first instance of the block. Every other
+instance then compares its own values with that instance's history, which
+gives false failures and hides real ones. A checker therefore takes such a
+signal from a packed array declared outside the block (``bank_pass`` in
+``bd_rac_chk``), or states ``a |=> b`` as ``a |-> ##1 b``, which Verilator
+checks per instance (``a_free_after_read`` in ``bd_core_egress_chk``).
+``check_past.py`` fails a build whose C++ reads a history written from one
+instance in several instances. A history of a checker port, which is the same
+for every instance, is accepted.
+
+In a process that waits on the clock, two nonblocking assignments to one
+variable in one time step take effect in Verilator in the order of the
+source, not the order in which they ran. A driver that sets ``valid`` at the
+start of a task and clears it after the handshake then loses the next call's
+set. Testbenches drop such a signal once, after the last transfer, or drive it
+from a single assignment per cycle.
 
 Exclusions
 ----------

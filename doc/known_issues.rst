@@ -92,20 +92,13 @@ Verification gaps
 
    * - Item
      - Reason
-   * - The coverage build runs with the concurrent assertions turned off
-       (``dv/coverage/bd_cov_assert_off.sv``).
-     - Under the coverage simulator two checker properties fail where the
-       simulator of record passes: ``a_free_after_read`` of
-       ``bd_core_egress_chk`` at time 195 of ``io_core_egress`` seed 1,
-       although the slot was neither read nor given back in the cycle
-       before, and ``a_fill_stable`` of ``bd_rac_chk`` in ``rac`` seeds 1 to
-       3. The testbench checks pass in both simulators. The cause has not
-       been found. The assertions run in every ``make test``.
-   * - ``fwd_wbb_fair`` is left out of the coverage build.
-     - Under the coverage simulator it reads the high entry in none of its
-       12 rounds and fails, while it passes in ``make test``. A race between
-       the testbench's blocking assignments in its bank stand-in is
-       suspected and has not been analysed.
+   * - No check finds a testbench process that makes two nonblocking
+       assignments to one variable in one time step.
+     - Such a testbench runs different stimulus in the coverage build
+       (``coverage.rst``, Verilator and the checkers). In ``fwd_wbb_fair`` the
+       pair cut the stream of 16 forwards to one. The testbenches were
+       searched only for a valid cleared right after its handshake, and no
+       other case was found.
    * - The equivalence checks say nothing of the values after reset.
      - They pair no registers and let the RTL start in whatever state
        matches the netlist. The gate-level reset runs (``make gate-reset``)

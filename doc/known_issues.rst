@@ -50,8 +50,11 @@ Targets and tests
        proved equal to its RTL (``make equiv-synth-bd_tracker``).
      - Its check gave no answer in 46 minutes on one thread before the merge,
        in 15 minutes on the current RTL, nor in 31 minutes on three threads,
-       when it was stopped because the machine had run out of memory. The
-       unit is proved equal in parts (``make equiv-parts-bd_tracker``, all
+       when it was stopped because the machine had run out of memory. A
+       sequential check of the two sides by Yosys and ABC's ``dsec``, with
+       the regfiles cut at their pins, gave no answer in 55 minutes, and was
+       not kept because it never found a planted difference in this unit.
+       The unit is proved equal in parts (``make equiv-parts-bd_tracker``, all
        eleven checks equal on the RTL of this release), but on a synthesis of
        its own that keeps the parts whole, with 406,372 cells against the
        flat netlist's 275,320. Laying out that netlist, or proving the flat

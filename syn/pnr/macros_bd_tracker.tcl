@@ -1,5 +1,6 @@
-# snoop data buffer: the eight regfiles in one row across the middle of the
-# die, pins to the west, with room for the pin wires between them
+# snoop data buffer: the eight regfiles in one row, centred across the upper
+# part of the die between the snoop ports on the top edge and the lookup on
+# the bottom, pins to the west, with room for the pin wires between them
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
 set macros {}
@@ -12,8 +13,8 @@ foreach inst [$block getInsts] {
 # x on the site grid of the core, which starts at 1 um. The regfile's pins
 # lie on the M4 tracks only where its origin is a multiple of 0.048 um in
 # y: at 225.91 um the router found no access to 1,482 of them.
-set x 170.02
-set y 225.984
+set x 141.346
+set y 279.984
 foreach pair [lsort -index 0 $macros] {
   set inst [lindex $pair 1]
   $inst setOrient R0

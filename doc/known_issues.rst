@@ -31,17 +31,22 @@ Targets and tests
        edge. The router warns of them but counts no DRC violation, because
        nothing abuts the bank in its own layout. No layout yet places a
        block against the bank, as neither whole build is laid out.
-   * - ``bd_tracker`` is not laid out on the current RTL
-       (``make pnr-bd_tracker``).
-     - One layout of the RTL before the shared release compares
-       (``2006111``) stops at global routing, where
-       the router found no access to 1,482 pins of the regfiles that the
-       macro script had set off the M4 tracks. The script now puts them on
-       the tracks, but the time left did not cover another layout. After
-       the clock tree and its repair, setup at WC is missed by 1,128.9 ps
-       on 4,651 ends, the worst at the lookup outputs, which synthesis meets
-       by 25 ps. The tracker is unlikely to sign off on this die without
-       work on those paths.
+   * - ``bd_tracker`` misses setup at WC by 567.4 ps in its second layout
+       (``make pnr-bd_tracker`` at 725a93a, the RTL of this release).
+     - The second attempt reaches the sign-off report. It routes every net
+       with no router DRC violation, on a die of 420 um with 407,918 cells.
+       Setup at WC is -567.4 ps (total -191.1 ns) and hold +51.6 ps, and at
+       BC setup is +174.2 ps and hold +9.3 ps, with no negative total. The
+       worst ends are the lookup outputs (``lookup[1].trk_owner[1]`` from
+       ``lookup[1].addr``), port-to-port paths through the compare with all
+       64 entries, and the release engines' line address registers
+       (``g_release[2].u_release.b_addr_q[3]``, -370.0 ps). After the clock
+       tree the miss was 259.1 ps on 851 ends, and global routing raised it
+       to 695.6 ps on 2,175 ends after repair. The flow took 2 hours
+       8 minutes on four threads and peaked at 12.2 GB in detailed routing.
+       The lookup pins are packed together, but the entries that every
+       lookup compares are spread over most of the die that the 14,656 pins
+       set. The first attempt, on older RTL, stopped at global routing.
    * - Neither whole build is laid out.
      - At 850,837 and 797,022 cells each is far past the size the flow
        takes whole, so layout runs unit by unit.
@@ -71,7 +76,7 @@ Design weaknesses
        message, and the testbench's faults are copies added to the traffic.
    * - The tracker synthesized alone takes 275,320 cells and meets 384 MHz
        by 41 ps (``make synth-unit UNIT=bd_tracker``), which is still large
-       for one layout and has not been laid out.
+       for one layout, and its layout misses setup at WC.
      - Sharing the line compares of the four release engines took 14,239
        cells off the 289,559 of the earlier RTL. Most of the rest is work
        that each bank needs in the same cycle. Each P1 lookup compares the

@@ -220,23 +220,30 @@ routing brings.
      - hold repaired with a margin of 20 ps (``HOLD_SLACK_MARGIN``)
      - with 10 ps hold was 4.0 ps short at BC after routing
    * - ``bd_tracker``
-     - a square die of 480 um
-     - set by its 14,656 pins at 0.13 um of edge a pin; the cells and
-       macros then fill about 18% of the core
+     - a square die of 420 um
+     - set by its 14,656 pins at 0.112 um of edge a pin; the cells and
+       macros then fill 26% of the core after placement
    * - ``bd_tracker``
-     - the eight regfiles of the snoop data buffer in one row across the
-       middle of the die, 10 um apart, pins to the west
+     - the eight regfiles of the snoop data buffer in one row, centred
+       across the upper part of the die, 10 um apart, pins to the west
        (``syn/pnr/macros_bd_tracker.tcl``)
      - the macro placer had not placed them after 11 minutes on the flat
        netlist
    * - ``bd_tracker``
-     - global placement without timing (``GPL_TIMING_DRIVEN = 0``)
-     - with timing, it was stopped for memory after 21 minutes at 5.9 GB
+     - pins in groups (``syn/pnr/pins_bd_tracker.tcl``), given below
+     - the P1 lookup runs from port to port through a compare with all 64
+       entries, and with the pins where the pin placer put them setup was
+       missed by 1,128.9 ps after the clock tree, worst at the lookup
+       outputs
+   * - ``bd_tracker``
+     - timing-driven global placement (``GPL_TIMING_DRIVEN = 1``)
+     - it peaks at 5.5 GB when the layout has the machine's memory to
+       itself; an earlier try beside other layouts was stopped at 5.9 GB
 
 The bank's pin script is read both after floorplanning
 (``IO_CONSTRAINTS``) and just before pin placement
-(``PRE_IO_PLACEMENT_TCL``). The pin script of ``bd_core_ingress`` is read
-at the same two points.
+(``PRE_IO_PLACEMENT_TCL``). The pin scripts of ``bd_core_ingress`` and
+``bd_tracker`` are read at the same two points.
 
 .. list-table:: Pin groups of ``bd_core_ingress``
    :header-rows: 1
@@ -271,6 +278,39 @@ register, and the result passes the bank arbiter and the request mux to
 ``req_out`` within the cycle. That port-to-port path has only the 1,042 ps
 that the two port budgets leave, so the status groups are packed round the
 bank request outputs.
+
+.. list-table:: Pin groups of ``bd_tracker``
+   :header-rows: 1
+
+   * - Group
+     - Pins
+     - Place
+   * - ``lookup`` of each bank and ``wake.rac_filling``
+     - 328
+     - middle of the bottom edge, banks 0 and 1, ``rac_filling``, banks 2
+       and 3 from left to right, one pin every 0.1 um
+   * - allocation port of each core (``alloc``, the core's eight entries
+       of ``busy``, ``await_ack``, ``rel_main`` and ``rel_addr``) and the
+       same entries of ``wake.rac_served``
+     - 401 a core
+     - bottom edge, cores 0 to 3 left and 4 to 7 right of the lookup
+   * - ``evt``, ``done`` and ``replay`` of each bank
+     - 1,486 a bank
+     - banks 2 and 3 up the right edge, banks 1 and 0 down the left edge
+   * - ``snp`` and ``srsp`` of each core
+     - 624 a core
+     - cores 7 to 4 from the upper part of the right edge along the top
+       edge to its middle, cores 3 to 0 from there to the upper part of the
+       left edge
+   * - the other ``wake`` inputs, ``err``, ``clk`` and ``rst_n``
+     - 184
+     - middle of the top edge
+
+Each lookup answers in the cycle of its address, from ``lookup.addr`` and
+``wake.rac_filling`` through the compare with every entry, so its pins are
+packed where the entries and the compare logic can gather round them. The
+groups outside the lookup share the rest of the edges evenly, one pin every
+0.112 um, and no pin lies within 5 um of a corner.
 
 Synthesis results
 -----------------
@@ -454,7 +494,7 @@ Layout results
 --------------
 
 Each unit was laid out by ``make pnr-UNIT`` from its own synthesis, with two
-or three threads (``PNR_THREADS``). Figures are for the routed design with
+to four threads (``PNR_THREADS``). Figures are for the routed design with
 extracted parasitics, and cells leave out fillers, taps and decaps. The last
 column names the commit that the layout was made at. For every unit that
 signs off, its RTL files, the package and the interfaces are the same at that
@@ -482,14 +522,14 @@ commit as in this release (``git diff COMMIT HEAD`` on them is empty).
      - 80,998
      - d90ec04
    * - ``bd_tracker``
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - c715f3d, stops at global routing
+     - -567.4
+     - +51.6
+     - +174.2
+     - +9.3
+     - 0
+     - 0
+     - 407,918
+     - 725a93a, misses setup at WC
    * - ``bd_rac``
      - +29.8
      - +29.6
@@ -593,57 +633,91 @@ neighbouring pins. A routing blockage on M5 over each pin column, and on M4
 from the straps' ends to the obstruction, leaves only access on M4 from the
 channel, and the layout routes with no violation.
 
-``bd_tracker`` was laid out from the flat netlist of the RTL at
-``2006111`` with the settings of ``syn/pnr/bd_tracker.mk`` at ``c715f3d``,
-and stopped at global routing. The router found no access to 1,482 pins of
-the regfiles, whose origins the macro script had set off the M4 tracks.
-``45a9fac`` puts them on the tracks, and has not been laid out. The layout
-was started by ``make pnr-bd_tracker``. When the macro placer and then timing-driven
-global placement had to be stopped, the flow was taken up again from the
-last finished step with the settings that replace them, which leave the
-earlier steps unchanged. Other layouts and checks ran beside it on the
-same machine.
+``bd_tracker`` has been laid out twice, each time by ``make pnr-bd_tracker``
+from the flat netlist of its own synthesis, and neither layout signs off.
+The second was made at 725a93a, whose RTL is that of this release, with
+four threads (``PNR_THREADS=4``) and no other layout on the machine. It
+routes every net with no router DRC violation and meets hold at both
+corners and setup at BC, but misses setup at WC by 567.4 ps (total
+-191.1 ns). The flow took 2 hours 8 minutes, and the detailed router
+peaked at 12.2 GB.
 
-.. list-table:: Layout of ``bd_tracker`` up to global routing
+.. list-table:: Second layout of ``bd_tracker``
    :header-rows: 1
 
    * - Step
      - Result
      - Time (min)
      - Peak memory (GB)
-   * - floorplan
-     - 14,656 pins, die of 480 um
-     - 2.5
-     - 2.9
+   * - floorplan, macros, taps and power grid
+     - 14,656 pins, die of 420 um
+     - 2.0
+     - 2.7
+   * - pin placement
+     - the groups of ``syn/pnr/pins_bd_tracker.tcl``, after a placement
+       without pins
+     - 0.5
+     - 1.7
    * - global placement
-     - without timing
-     - 26.7
-     - 3.1
-   * - repair after placement
-     - 71,131 buffers in 27,767 nets, 6,920 cells resized
+     - timing-driven, its repairs adding 18.3% to the cell area
+     - 23.1
      - 5.5
-     - 4.9
+   * - repair after placement
+     - 13,923 buffers in 12,456 nets, 7,666 cells resized
+     - 3.1
+     - 4.1
    * - detailed placement
-     - legal
-     - 4.2
-     - 4.7
+     - legal, 26.3% of the core
+     - 3.1
+     - 4.5
    * - clock tree and repair
-     - 1,284 clock buffers, 9 levels, for 20,976 sinks; setup at WC missed
-       by 1,588.9 ps on 6,905 ends before repair and by 1,128.9 ps on 4,651
-       ends after it (total -1,665.7 ns); hold met in both modes after 60
-       hold buffers
-     - 17.7
-     - 7.7
-   * - global routing
-     - stopped, no access to 1,482 regfile pins (``DRT-0073``)
-     - 0.1
-     - 1.2
+     - 695 clock buffers, 8 levels, for 20,976 sinks; setup at WC missed
+       by 680.2 ps on 2,354 ends before repair and by 259.1 ps on 851 ends
+       after it (total -75.1 ns); hold met in both modes with no hold
+       buffer
+     - 26.5
+     - 7.3
+   * - global routing and repair
+     - setup at WC missed by 1,048.6 ps on 5,504 ends before repair and by
+       695.6 ps on 2,175 ends after it (total -363.8 ns); 3,202 hold
+       buffers
+     - 29.1
+     - 7.9
+   * - detailed routing
+     - 124,317 violations after the first pass, none after the twelfth
+     - 33.7
+     - 12.2
+   * - fill, final report and GDS merge
+     - 407,918 cells
+     - 5.6
+     - 5.9
 
-Setup is timed with the placement's estimate of the wires. The worst ends
-after the clock tree are the lookup outputs (``lookup[3].trk_owner``),
-which synthesis meets by 25 ps, and entry registers. The cells are spread
-over a die that the pins set, and each lookup compares its address with
-all 64 entries. The paths have not been analysed.
+Up to the clock tree setup is timed with the placement's estimate of the
+wires, and after global routing with that of its routes. The worst ends
+after routing are the lookup outputs (``lookup[1].trk_owner[1]`` from
+``lookup[1].addr``, -567.4 ps), whose paths run from port to port in
+1,042 ps, and the line address registers of the release engines
+(``g_release[2].u_release.b_addr_q[3]``, -370.0 ps), which synthesis meets
+by 106 ps. After the clock tree the lookup paths ran 600 to 890 um of wire
+between pins less than 5 um apart. Every lookup gathers its answer from
+all 64 entries, and the middle 80% of one entry's registers spread up to
+210 um wide and 300 um high after placement, pulled towards the pins of
+its core, of the banks and of the snoop ports. The settings of the second
+layout took the miss after the clock tree's repair from 1,128.9 ps to
+259.1 ps. With the parasitics of global routing, whose last congestion
+report counts 150,020 tracks of overflow, it grew again to 1,048.6 ps
+before repair.
+
+The first layout, of the RTL at ``2006111`` with the settings at
+``c715f3d``, had a die of 480 um, left the pins to the pin placer and
+placed without timing. It stopped at global routing, where the router found
+no access to 1,482 pins of the regfiles, whose origins the macro script had
+set off the M4 tracks (``45a9fac`` puts them on the tracks). After the clock
+tree and its repair it missed setup at WC by 1,128.9 ps on 4,651 ends
+(total -1,665.7 ns), the worst at the lookup outputs. Its macro placer and
+its timing-driven global placement had to be stopped, and the flow was
+taken up again from the last finished step while other layouts ran beside
+it.
 
 .. list-table:: Layouts of ``bd_bank``
    :header-rows: 1

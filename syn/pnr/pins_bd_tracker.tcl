@@ -110,7 +110,8 @@ proc edge_region { from to span corner } {
 }
 
 # Each group is cut at the corners, and its pins are shared between the
-# pieces by length. A piece under 2 um gives its pins to the next piece.
+# pieces by length. A piece under 2 um is dropped, and the others take its
+# pins.
 set position $start
 foreach group $order {
   set names [lsort -dictionary [dict get $group_pins $group]]

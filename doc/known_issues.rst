@@ -47,6 +47,9 @@ Targets and tests
        The lookup pins are packed together, but the entries that every
        lookup compares are spread over most of the die that the 14,656 pins
        set. The first attempt, on older RTL, stopped at global routing.
+       The routed netlist is not proved equal to the RTL, since
+       ``make equiv-routed-bd_tracker`` was stopped twice for memory without
+       an answer.
    * - Neither whole build is laid out.
      - At 850,837 and 797,022 cells each is far past the size the flow
        takes whole, so layout runs unit by unit.

@@ -814,7 +814,7 @@ with one AND gate changed to an OR gate was found not equivalent.
    * - ``bd_tracker``
      - no answer, stopped; equal in parts
        (``make equiv-parts-bd_tracker``)
-     - not run
+     - no answer, stopped for memory
    * - ``bd_rac``
      - equal
      - equal
@@ -842,6 +842,13 @@ with one AND gate changed to an OR gate was found not equivalent.
    * - ``bd_reset_ctl``
      - equal
      - equal
+
+The routed netlist of the second ``bd_tracker`` layout (725a93a) was
+checked twice by ``make equiv-routed-bd_tracker`` on three threads, with
+other checks and tests on the machine, and both runs were stopped without
+an answer. The first was stopped after 4 minutes at 7.4 GB, when the
+machine had 2.0 GB left, and the second after 6.5 minutes, when it passed
+9 GB.
 
 The checks of ``bd_rac`` compare the synthesized and routed netlists of its
 layout at 3366ad0 with the RTL of the same commit
@@ -990,7 +997,7 @@ Not run
 -------
 
 Neither whole build has been laid out: at 850,837 and 797,022 cells each is
-far past the size the flow takes whole. The layout of ``bd_tracker`` stops
-at global routing, so it has no routed netlist to check. The flat netlist of
-``bd_tracker`` is not proved equal to its RTL, and the unit is proved only in
-parts, on a synthesis of its own. Hold is not timed in synthesis.
+far past the size the flow takes whole. The layout of ``bd_tracker`` misses
+setup at WC, and its routed netlist is not proved equal to the RTL. The flat
+netlist of ``bd_tracker`` is not proved equal to its RTL either, and the unit
+is proved only in parts, on a synthesis of its own. Hold is not timed in synthesis.

@@ -35,8 +35,9 @@ Targets and tests
        (``make pnr-bd_tracker`` at 725a93a, the RTL of this release).
      - The second attempt reaches the sign-off report. It routes every net
        with no router DRC violation, on a die of 420 um with 407,918 cells.
-       Setup at WC is -567.4 ps (total -191.1 ns) and hold +51.6 ps, and at
-       BC setup is +174.2 ps and hold +9.3 ps, with no negative total. The
+       Setup at WC is -567.4 ps on 1,445 ends (total -191.1 ns) and hold
+       +51.6 ps, and at BC setup is +174.2 ps and hold +9.3 ps, with no
+       negative total. The
        worst ends are the lookup outputs (``lookup[1].trk_owner[1]`` from
        ``lookup[1].addr``), port-to-port paths through the compare with all
        64 entries, and the release engines' line address registers

@@ -638,8 +638,8 @@ from the flat netlist of its own synthesis, and neither layout signs off.
 The second was made at 725a93a, whose RTL is that of this release, with
 four threads (``PNR_THREADS=4``) and no other layout on the machine. It
 routes every net with no router DRC violation and meets hold at both
-corners and setup at BC, but misses setup at WC by 567.4 ps (total
--191.1 ns). The flow took 2 hours 8 minutes, and the detailed router
+corners and setup at BC, but misses setup at WC by 567.4 ps on 1,445 ends
+(total -191.1 ns). The flow took 2 hours 8 minutes, and the detailed router
 peaked at 12.2 GB.
 
 .. list-table:: Second layout of ``bd_tracker``
@@ -698,11 +698,14 @@ after routing are the lookup outputs (``lookup[1].trk_owner[1]`` from
 ``lookup[1].addr``, -567.4 ps), whose paths run from port to port in
 1,042 ps, and the line address registers of the release engines
 (``g_release[2].u_release.b_addr_q[3]``, -370.0 ps), which synthesis meets
-by 106 ps. After the clock tree the lookup paths ran 600 to 890 um of wire
-between pins less than 5 um apart. Every lookup gathers its answer from
-all 64 entries, and the middle 80% of one entry's registers spread up to
-210 um wide and 300 um high after placement, pulled towards the pins of
-its core, of the banks and of the snoop ports. The settings of the second
+by 106 ps. The ends that miss are 756 entry registers, 382 registers of
+the snoop queue, 155 line address registers and all 100 lookup outputs,
+with a few others. The worst lookup path takes 554 ps in logic, 643 ps in
+buffers and 351 ps in wires over 676 um, between pins 3.7 um apart, and
+after the clock tree the lookup paths ran 600 to 890 um. Every lookup
+gathers its answer from all 64 entries, and the middle 80% of one entry's
+registers spread up to 210 um wide and 300 um high after placement, pulled
+towards the pins of its core, of the banks and of the snoop ports. The settings of the second
 layout took the miss after the clock tree's repair from 1,128.9 ps to
 259.1 ps. With the parasitics of global routing, whose last congestion
 report counts 150,020 tracks of overflow, it grew again to 1,048.6 ps

@@ -33,8 +33,12 @@ Targets and tests
        nothing abuts the bank in its own layout. No layout yet places a
        block against the bank, as neither whole build is laid out.
    * - ``bd_tracker`` misses setup at WC by 567.4 ps in its second layout
-       (``make pnr-bd_tracker`` at 725a93a, the RTL of this release).
-     - The second attempt reaches the sign-off report. It routes every net
+       (``make pnr-bd_tracker`` at 725a93a).
+     - The layout was made before the GrantAck check of ``bd_trk_srsp``
+       changed (507c7cf), which changes two terms of one ready signal, so
+       it is one small change behind the RTL of this release. After two
+       attempts the miss stays listed here. The second reaches the sign-off
+       report. It routes every net
        with no router DRC violation, on a die of 420 um with 407,918 cells.
        Setup at WC is -567.4 ps on 1,445 ends (total -191.1 ns) and hold
        +51.6 ps, and at BC setup is +174.2 ps and hold +9.3 ps, with no

@@ -635,7 +635,8 @@ channel, and the layout routes with no violation.
 
 ``bd_tracker`` has been laid out twice, each time by ``make pnr-bd_tracker``
 from the flat netlist of its own synthesis, and neither layout signs off.
-The second was made at 725a93a, whose RTL is that of this release, with
+The second was made at 725a93a, whose RTL differs from that of this release
+only in the GrantAck check of ``bd_trk_srsp`` (507c7cf), with
 four threads (``PNR_THREADS=4``) and no other layout on the machine. It
 routes every net with no router DRC violation and meets hold at both
 corners and setup at BC, but misses setup at WC by 567.4 ps on 1,445 ends

@@ -23,5 +23,6 @@ rtl/trk/bd_trk_srsp.sv
 rtl/trk/bd_trk_pass.sv
 rtl/trk/bd_tracker.sv
 rtl/trk/bd_tracker_chk.sv
+rtl/trk/bd_trk_lock_holders.sv
 rtl/trk/bd_trk_lock_chk.sv
 dv/tests/tracker/tb.sv

@@ -652,11 +652,11 @@ release.
    * - Figure
      - Measured
    * - lines (``lcov --summary``)
-     - 99.7% (2,538 of 2,545)
+     - 99.7% (2,591 of 2,600)
    * - branches (``lcov --summary``)
-     - 97.7% (9,261 of 9,482)
+     - 97.6% (9,404 of 9,632)
    * - cover points reached (test plan and checkers)
-     - 71 of 73
+     - 73 of 73
 
 The branch count of lcov is larger than the number of decisions because
 ``verilator_coverage --write-info`` writes each point of a line that holds

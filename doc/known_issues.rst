@@ -57,18 +57,19 @@ Targets and tests
        ``make equiv-routed-bd_tracker`` was stopped twice for memory without
        an answer.
    * - Neither whole build is laid out.
-     - At 850,837 and 797,022 cells each is far past the size the flow
+     - At 855,961 and 794,626 cells each is far past the size the flow
        takes whole, so layout runs unit by unit.
    * - The flat netlist of ``bd_tracker``, which layout takes, is not
        proved equal to its RTL (``make equiv-synth-bd_tracker``).
      - Its check gave no answer in 46 minutes on one thread before the merge,
-       in 15 minutes on the current RTL, nor in 31 minutes on three threads,
+       in 15 minutes on a later RTL, nor in 31 minutes on three threads,
        when it was stopped because the machine had run out of memory. A
        sequential check of the two sides by Yosys and ABC's ``dsec``, with
        the regfiles cut at their pins, gave no answer in 55 minutes, and was
        not kept because it never found a planted difference in this unit.
        The unit is proved equal in parts (``make equiv-parts-bd_tracker``, all
-       eleven checks equal on the RTL of this release), but on a synthesis of
+       eleven checks equal at 1ab3fd4, before the GrantAck change of
+       ``bd_trk_srsp``), but on a synthesis of
        its own that keeps the parts whole, with 406,372 cells against the
        flat netlist's 275,320. Laying out that netlist, or proving the flat
        one equal to it, would close the gap.
@@ -82,8 +83,8 @@ Design weaknesses
 
    * - Item
      - Reason
-   * - The tracker synthesized alone takes 275,320 cells and meets 384 MHz
-       by 41 ps (``make synth-unit UNIT=bd_tracker``), which is still large
+   * - The tracker synthesized alone takes 276,692 cells and meets 384 MHz
+       by 35 ps (``make synth-unit UNIT=bd_tracker``), which is still large
        for one layout, and its layout misses setup at WC.
      - Sharing the line compares of the four release engines took 14,239
        cells off the 289,559 of the earlier RTL. Most of the rest is work

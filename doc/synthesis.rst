@@ -330,16 +330,16 @@ from ``make synth-unit UNIT=...`` for the units.
      - Slack (ps)
      - Target
    * - full, 1 MiB
-     - 850,837
-     - 125,452
+     - 855,961
+     - 125,483
      - 192
-     - +33
+     - +43
      - ``make synth-full``
    * - reduced, 256 KiB
-     - 797,022
-     - 114,217
+     - 794,626
+     - 114,185
      - 104
-     - +61
+     - +65
      - ``make synth-reduced``
    * - ``bd_bank``
      - 44,683
@@ -348,10 +348,10 @@ from ``make synth-unit UNIT=...`` for the units.
      - +1
      - ``make synth-unit UNIT=bd_bank``
    * - ``bd_tracker``
-     - 275,320
+     - 276,692
      - 20,960
      - 8
-     - +41
+     - +35
      - ``make synth-unit UNIT=bd_tracker``
    * - ``bd_tracker`` before the release engines shared their compares
      - 289,559
@@ -465,27 +465,29 @@ missed by 283 ps and 243 ps, from ``rst_n`` to the RAC's entry states (depth
      - Depth
    * - full
      - ``u_tracker.g_release[0].u_release.b_valid_q``
-     - ``u_tracker.g_release[0].u_release.b_addr_q[31]``
-     - +33
+     - ``u_tracker.g_release[0].u_release.b_addr_q[7]``
+     - +43
      - 53
    * - reduced
-     - ``rst_n``
-     - ``u_fwd.u_recall.rc_data_q[9]``
-     - +61
-     - 31
+     - ``core_srsp_op[10]``
+     - ``u_tracker.u_srsp.err_q[2][55]``
+     - +65
+     - 43
    * - reduced
-     - ``u_tracker.g_release[0].u_release.b_valid_q``
-     - ``u_tracker.g_release[0].u_release.b_addr_q[8]``
-     - +62
-     - 54
+     - ``u_tracker.g_release[3].u_release.b_valid_q``
+     - ``u_tracker.g_release[3].u_release.b_addr_q[11]``
+     - +74
+     - 56
    * - ``bd_tracker``
-     - ``lookup[0].addr[8]``
-     - ``lookup[0].trk_owner[1]``
-     - +41
-     - 18
+     - ``lookup[3].addr[30]``
+     - ``lookup[3].trk_owner[2]``
+     - +35
+     - 17
 
-The first path of each build runs through a release engine of the
-tracker, from its registered state to the line address it loads. Depth counts
+The worst path of the full build, and the second of the reduced build, runs
+through a release engine of the tracker, from its registered state to the
+line address it loads. The worst of the reduced build runs from a core's SRSP
+port through the tracker's GrantAck check to its error record. Depth counts
 the cells between the launching register or port and the end. The tracker
 alone has only the 40% of the cycle that the port budgets leave for its lock
 lookup, which is also its budget in a layout unit by unit.
@@ -860,7 +862,7 @@ layout at 3366ad0 with the RTL of the same commit
 
 ``bd_tracker`` is checked in parts, since the check of its flat netlist
 has never given an answer: not in 46 minutes on one thread before the
-merge, nor in 15 minutes on the current RTL, nor in 31 minutes on three
+merge, nor in 15 minutes on a later RTL, nor in 31 minutes on three
 threads, after which it was stopped because the machine had run out of
 memory. ``make equiv-parts-bd_tracker`` synthesizes the unit again with the
 modules of ``EQ_PARTS_bd_tracker`` kept whole, so that each is built once
@@ -1000,7 +1002,7 @@ reset run watches only the outputs of the reset that it asserts, and with
 Not run
 -------
 
-Neither whole build has been laid out: at 850,837 and 797,022 cells each is
+Neither whole build has been laid out: at 855,961 and 794,626 cells each is
 far past the size the flow takes whole. The layout of ``bd_tracker`` misses
 setup at WC, and its routed netlist is not proved equal to the RTL. The flat
 netlist of ``bd_tracker`` is not proved equal to its RTL either, and the unit

@@ -218,7 +218,7 @@ Properties
      - smtbmc yices
      - unbounded, k-induction with k = 2
      - pass
-     - 144 s
+     - 257 s
 
 Times are the wall-clock times that ``make formal`` printed on the project
 machine, partly while it was loaded. The cover tasks take 1 s to 6 s each,

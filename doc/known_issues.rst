@@ -68,8 +68,8 @@ Targets and tests
        the regfiles cut at their pins, gave no answer in 55 minutes, and was
        not kept because it never found a planted difference in this unit.
        The unit is proved equal in parts (``make equiv-parts-bd_tracker``, all
-       eleven checks equal at 1ab3fd4, before the GrantAck change of
-       ``bd_trk_srsp``), but on a synthesis of
+       eleven checks equal on the RTL of this release at 25d0333), but on a
+       synthesis of
        its own that keeps the parts whole, with 406,372 cells against the
        flat netlist's 275,320. Laying out that netlist, or proving the flat
        one equal to it, would close the gap.

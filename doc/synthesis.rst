@@ -871,7 +871,7 @@ these modules as black boxes, whose outputs are free there and whose inputs
 are compared. Each kept module is then checked against its own RTL,
 ``bd_trk_release`` once for each value of ``BANK``.
 
-.. list-table:: Parts of ``bd_tracker`` (``make equiv-parts-bd_tracker``, RTL at ``2006111``; all eleven checks equal again at ``1ab3fd4``)
+.. list-table:: Parts of ``bd_tracker`` (``make equiv-parts-bd_tracker``, RTL at ``2006111``; all eleven checks equal again at ``1ab3fd4`` and ``25d0333``)
    :header-rows: 1
 
    * - Part

@@ -65,7 +65,12 @@ Units and files
      - ``bd_tracker`` with ``bd_trk_entry``, ``bd_trk_lookup``,
        ``bd_trk_release``, ``bd_trk_snoop``, ``bd_trk_srsp``,
        ``bd_trk_pass``, ``bd_trk_age`` and ``bd_trk_oldest``
-     - 64 entries, line locks, wait lists, snoop collection, GrantAck
+     - 64 entries, line locks, wait lists, snoop collection, GrantAck,
+       control only
+   * - snoop data buffer
+     - ``bd_snp_data``
+     - the line of each snoop response with data, one line per tracker
+       entry, and the data of the tracker's completion passes
    * - remote access cache
      - ``bd_rac`` with ``bd_rac_req``, ``bd_rac_check``, ``bd_rac_fill``
      - GetS/GetX/Upg to the home and Nack retry (``bd_rac_req``), answer
@@ -155,6 +160,14 @@ pass. The directory register file is written in P2 and read in P0, so passes
 to the same set in flight are bypassed from the P2 write. A fill writes its
 set's tags in its own P2 cycle, from the P2 registers, in place of that
 cycle's P0 read, so P0 is closed in that cycle.
+
+Besides the P1 address and valid, which the forward handler and the
+write-back buffer look up, every bank presents on ``bd_lookup_if`` the pass
+that enters P1 at the next clock edge: ``p1_load`` (the P1 register loads),
+``p1_next_addr`` (the address it loads) and ``p1_next_valid`` (the P1 valid
+after the edge). The tracker keeps its own copy of each bank's P1 address and
+valid from these, so its lookup answers come from its own registers (see
+`Lookups`_).
 
 The front of the pipeline (``bd_bank_front``) holds P0 and P1 with the tag
 and directory arrays, the pseudo-LRU and the hazard hold. The back
@@ -351,6 +364,67 @@ holding the owner's request until the forward is answered. An entry waiting for
 a write-back buffer entry replays when an entry of its bank retires. An entry
 told ``EVT_RETRY`` replays after eight cycles.
 
+No timing path runs through the tracker from an input port to an output
+port. Every output is formed from the tracker's own registers, and every
+input ends in them. The units around it keep their side of each port as
+before, so the port budgets of the constraints hold for the tracker's own
+layout. The three places where an input used to reach an output are the P1
+lookups, the SRSP handshake and the GrantAck wait that ingress reads, and
+they are built as described below.
+
+Lookups
+~~~~~~~
+
+Each bank's lookup is answered from two registers of the tracker: a copy of
+the bank's P1 address and valid, loaded from ``p1_next_addr`` when
+``p1_load`` is set and from ``p1_next_valid`` every cycle, and cleared by
+``rst_n`` as the bank's P1 valid is. A P1 pass held by the set hazard does
+not load, so the copy holds its address as P1 does. The answers (``trk_hit``,
+``trk_owner``, ``trk_remote``, ``trk_mergeable`` and ``trk_locked_ways``)
+are the same functions of the entries as before, taken over the copy, and
+reach the bank in the P1 cycle. The bank takes the first four into P2 and the
+locked ways into victim choice in P1, as before, so the hit latency does not
+change.
+
+A lookup also needs ``rac_filling`` of the owner, which the RAC forms from
+its own registers. The tracker registers it (``filling_q``) and the lookup
+uses the copy, so a missing entry's line turns local in the lookups one cycle
+after ``rac_filling`` sets, and turns remote one cycle after it clears. The
+late turn to local lengthens by one cycle the window in which a lookup calls
+the line of an answer that was already taken remote. That window is two
+cycles (cycles D + 1 and D + 2 of `Answers`_). No legal forward or Inv for
+the line can reach P1 in it, because the home opens no transaction on the
+line until this cluster's Unblock, which follows ``EVT_FILL_DONE``. A
+forward that a faulty home sends then acts at once, finds the line not yet
+installed and is answered NackSD or InvAck, which changes no line. A reader
+whose lookup falls in the window is told mergeable, and its merge is refused
+because the owner's merges closed in cycle D + 2, so it replays. The late
+turn to remote at a new ``EVT_MISS`` is never seen, because the set hazard
+holds every pass to the line in P1 until the miss has left P4, and by then the
+copy has cleared. The release engines read ``rac_filling`` directly, since
+it only reaches their registers.
+
+SRSP intake
+~~~~~~~~~~~
+
+Each core's SRSP messages (snoop responses and GrantAcks, without their data)
+are taken into an intake register of the tracker. The register is ready when
+it is empty or when its message leaves in the same cycle, and whether it
+leaves is decided from the tracker's registers only. The checks and effects
+described below are made from the intake register, one cycle after the
+handshake. A snoop response leaves the register when it is checked (one check
+a cycle, round-robin over the cores). A GrantAck leaves when it is taken or
+reported, and waits in the register while its release record or victim lock
+is still being handed on.
+
+The snoop data buffer captures the data of every core's SRSP message in the
+cycle of the handshake (see `Snoop data buffer`_). When a snoop response with
+data counts, the tracker tells the buffer in the same cycle to write that
+core's captured line into the entry's line, and keeps the response's poison
+in the entry. A completion pass is chosen only when the pending-snoop vector
+is empty, which is after the cycle in which the last response counted, so the
+pass never reads a line before its last write.
+
 A GrantAck for entry e, with the address of the entry's request, is taken by
 the tracker when all of these hold:
 
@@ -361,12 +435,19 @@ the tracker when all of these hold:
   victim lock is released (``release_victim`` clear)
 
 If the address matches and only the second condition fails, the GrantAck
-waits in the core's SRSP queue. Every other GrantAck is reported
+waits in the intake register. Every other GrantAck is reported
 (``SYN_GRANTACK_NONE``) and dropped.
 
-The entry is idle in the cycle after its GrantAck is taken, so ingress can
-accept a request on that ID then. The line lock moves into the entry's
-release record, which allocation leaves alone:
+The entry is idle in the cycle after its GrantAck is taken. Ingress sees the
+GrantAck earlier: in the cycle the GrantAck is taken from the intake
+register, the tracker already reports the entry to ingress as it will be in
+the next cycle (``busy`` and ``await_ack`` clear, ``rel_main`` set and
+``rel_addr`` the entry's line), from its registers. A request on that ID can
+therefore be accepted in that cycle, as before the intake register was
+added. An entry whose GrantAck is taken in the cycle it is allocated keeps
+the finished request's lock in its release record and takes the new request.
+The line lock moves into the entry's release record, which allocation leaves
+alone:
 
 .. list-table::
    :header-rows: 1
@@ -405,10 +486,20 @@ entry's address matches, so a new request on a freed entry never takes the
 previous fill's event. A GrantAck and the ``EVT_FILL_DONE`` of its fill in the
 same cycle leave the entry idle with ``rel_fill_wait`` clear.
 
-Each bank has a release engine. It takes one released lock of its bank a
-cycle (a release record whose fill is in, or a released victim lock), or the
-line of a finished forward or of an ``EVT_MISS``, and in the next cycle hands
-the line on to the oldest waiter when no other lock remains. An engine names
+Each bank has a release engine of three stages. Stage A picks one released
+lock of its bank a cycle (a release record whose fill is in, or a released
+victim lock) and registers the pick. Stage S selects the picked lock's line
+and registers it, or registers the line of a finished forward or of an
+``EVT_MISS`` seen in that cycle, which go ahead of a pick (stage A then
+holds its pick). Stage B compares the line with every entry's lines and hands
+it on to the oldest waiter when no other lock remains. A lock is handed on
+two cycles after it is picked, one more than before, because selecting a
+line out of 128 and comparing it with every entry did not fit one cycle
+across the tracker's layout. A picked lock counts as released only in stage
+B, so it keeps the line held in every lookup until then, and it is not
+offered again while it is in stage S or B. A wait decided from a lookup that
+saw the lock before stage B is caught by the engine's record of recent
+releases, which covers the extra cycle. An engine names
 only lines of its own bank, so each line that an entry keeps (its request's
 line, its release record's line and its victim's line) is compared once, with
 the line of the engine of that line's bank, and the four engines share these
@@ -442,6 +533,24 @@ owner is set in that cycle. Then the entry replays after eight cycles, as for
 A snoop response counts only when its core's bit is set in the entry's
 pending-snoop vector and its line address matches. The bit is then cleared.
 When the vector is empty the completion pass is offered.
+
+Snoop data buffer
+-----------------
+
+``bd_snp_data`` holds the data of snoop responses, one line per tracker
+entry, on the regfile macros of the 1R1W wrapper. It has no control of its
+own. It captures each core's SRSP data in a register of that core in the
+cycle of the handshake on the core's SRSP channel. It writes a core's
+captured line into an entry's line when the tracker asks in the same cycle
+(``bd_snp_data_if``: write, entry and core). It reads an entry's line when
+the tracker picks that entry's completion pass, and loads the line into the
+data register of the pass's bank in the cycle the tracker loads the pass into
+that bank's slot, or zeros when the pass carries no data. The banks' pass
+inputs are unchanged: at the top level each bank's completion pass is the
+tracker's pass with the data register of that bank, and each replay pass is
+the tracker's replay with zero data. The buffer's ports therefore end in
+registers or in the regfiles, and no path runs through it from an input to
+an output.
 
 Remote access cache
 -------------------
@@ -587,7 +696,8 @@ A reader whose P1 lookup comes one cycle before the Data answer reaches the
 port merges in the cycle the answer is in the fabric-in register. It is in the
 fill pass, the owner gets DataS and the reader its DataS from the line buffer
 from the second cycle after. A reader looked up later gets its merge refused
-and replays. Once ``rac_filling`` is set it finds the line locked and waits.
+and replays. Once the tracker's copy of ``rac_filling`` is set, one cycle
+after ``rac_filling``, it finds the line locked and waits.
 
 The home sends no forward or Inv for a line while this cluster's transaction
 on it is open, and it opens that transaction only after every earlier forward
@@ -793,6 +903,9 @@ flops inside the wrappers. ``ecc.rst`` gives the tiling.
    * - write-back buffer
      - 16 x 513
      - single-port
+   * - snoop data buffer
+     - 64 x 512
+     - 1R1W
    * - core response buffers
      - 4 lines per core
      - flops
@@ -847,14 +960,16 @@ answering 120 cycles after its GetS.
    * - 126
      - beat 1; fill in P1
    * - 127
-     - GrantAck taken, and the next request on that ID taken into the port
-       register; fill in P2, its tag written in that cycle
+     - GrantAck taken into the tracker's intake register, and the next
+       request on that ID taken into the port register; fill in P2, its tag
+       written in that cycle
    * - 128
-     - entry idle, line lock in its release record; ``EVT_FILL_DONE`` seen;
-       the next request enters P0 (cycle 1 of the next read)
+     - GrantAck taken from the intake register, the entry shown to ingress
+       as free with its release record; ``EVT_FILL_DONE`` seen; the next
+       request checked, allocated and into P0 (cycle 1 of the next read)
    * - 129
-     - Unblock offered to the RSP vnet, release record free to hand the line
-       on
+     - entry holds the next request, line lock in its release record, which
+       its bank's release engine picks; Unblock offered to the RSP vnet
    * - 130
      - Unblock on the RSP port
 

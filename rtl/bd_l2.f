@@ -11,10 +11,13 @@ rtl/if/bd_fwd_data_if.sv
 rtl/if/bd_init_if.sv
 rtl/if/bd_lookup_if.sv
 rtl/if/bd_pass_if.sv
+rtl/if/bd_pass_ctl_if.sv
+rtl/if/bd_snp_data_if.sv
 rtl/if/bd_req_if.sv
 rtl/if/bd_rsp_if.sv
 rtl/if/bd_snp_if.sv
 rtl/if/bd_srsp_if.sv
+rtl/if/bd_srsp_ctl_if.sv
 rtl/if/bd_trk_alloc_if.sv
 rtl/if/bd_wake_if.sv
 rtl/if/bd_wbb_alloc_if.sv
@@ -56,6 +59,7 @@ rtl/trk/bd_trk_release.sv
 rtl/trk/bd_trk_snoop.sv
 rtl/trk/bd_trk_srsp.sv
 rtl/trk/bd_tracker.sv
+rtl/trk/bd_snp_data.sv
 rtl/rac/bd_rac_backoff.sv
 rtl/rac/bd_rac_req.sv
 rtl/rac/bd_rac_check.sv

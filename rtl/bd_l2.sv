@@ -137,6 +137,11 @@ module bd_l2
   bd_snp_if snp_trk[NUM_CORES] ();
   bd_snp_if snp_fwd[NUM_CORES] ();
   bd_srsp_if srsp_trk[NUM_CORES] ();
+  bd_srsp_ctl_if trk_srsp[NUM_CORES] ();
+  bd_pass_ctl_if trk_done[NUM_BANKS] ();
+  bd_pass_ctl_if trk_replay[NUM_BANKS] ();
+  bd_snp_data_if snp_data ();
+  line_t snp_line[NUM_BANKS];
   bd_srsp_if srsp_fwd[NUM_CORES] ();
 
   bd_fab_tx_if rac_req ();
@@ -234,13 +239,38 @@ module bd_l2
       .alloc(trk_alloc.trk),
       .lookup(lookup),
       .evt(bank_evt),
-      .done(done_pass),
-      .replay(replay_pass),
+      .done(trk_done),
+      .replay(trk_replay),
       .snp(snp_trk),
-      .srsp(srsp_trk),
+      .srsp(trk_srsp),
+      .snp_data(snp_data.trk),
       .wake(wake.trk),
       .err(err[ERR_TRACKER])
   );
+
+  bd_snp_data u_snp_data (
+      .clk(clk),
+      .srsp(srsp_trk),
+      .ctl(snp_data.data),
+      .pass_data(snp_line)
+  );
+
+  // the tracker takes SRSP messages without their data
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_trk_srsp
+    assign trk_srsp[core].valid = srsp_trk[core].valid;
+    assign trk_srsp[core].srsp = srsp_ctl(srsp_trk[core].srsp);
+    assign srsp_trk[core].ready = trk_srsp[core].ready;
+  end
+
+  // tracker passes with their lines
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_trk_pass
+    assign done_pass[bank].valid = trk_done[bank].valid;
+    assign done_pass[bank].pass = join_pass(trk_done[bank].pass, snp_line[bank]);
+    assign trk_done[bank].ready = done_pass[bank].ready;
+    assign replay_pass[bank].valid = trk_replay[bank].valid;
+    assign replay_pass[bank].pass = join_pass(trk_replay[bank].pass, '0);
+    assign trk_replay[bank].ready = replay_pass[bank].ready;
+  end
 
   bd_rac u_rac (
       .clk(clk),

@@ -382,6 +382,43 @@ package bd_pkg;
 
   localparam int PASS_W = $bits(pass_t);
 
+  // a pass without its line, as the tracker offers it
+  typedef struct packed {
+    pass_kind_e kind;
+    line_addr_t addr;
+    trk_idx_t trk;
+    core_req_op_e op;
+    logic replay;
+    rac_idx_t rac;
+    fwd_idx_t fwd;
+    msg_type_e fwd_type;
+    way_t way;
+    grant_e grant;
+    core_vec_t cores;
+    logic has_data;
+    logic dirty;
+    logic poison;
+  } pass_ctl_t;
+
+  function automatic pass_t join_pass(input pass_ctl_t ctl, input line_t data);
+    join_pass = '0;
+    join_pass.kind = ctl.kind;
+    join_pass.addr = ctl.addr;
+    join_pass.trk = ctl.trk;
+    join_pass.op = ctl.op;
+    join_pass.replay = ctl.replay;
+    join_pass.rac = ctl.rac;
+    join_pass.fwd = ctl.fwd;
+    join_pass.fwd_type = ctl.fwd_type;
+    join_pass.way = ctl.way;
+    join_pass.grant = ctl.grant;
+    join_pass.cores = ctl.cores;
+    join_pass.has_data = ctl.has_data;
+    join_pass.dirty = ctl.dirty;
+    join_pass.poison = ctl.poison;
+    join_pass.data = data;
+  endfunction
+
   // results the bank reports from P2
   typedef enum logic [3:0] {
     EVT_NONE = 4'd0,
@@ -463,6 +500,25 @@ package bd_pkg;
     logic [BEATS-1:0] poison;
     line_t data;
   } srsp_line_t;
+
+  // the same without its data, as the tracker takes it
+  typedef struct packed {
+    core_t core;
+    core_srsp_op_e op;
+    snp_tag_t tag;
+    txn_id_t id;
+    line_addr_t addr;
+    logic [BEATS-1:0] poison;
+  } srsp_ctl_t;
+
+  function automatic srsp_ctl_t srsp_ctl(input srsp_line_t srsp);
+    srsp_ctl.core = srsp.core;
+    srsp_ctl.op = srsp.op;
+    srsp_ctl.tag = srsp.tag;
+    srsp_ctl.id = srsp.id;
+    srsp_ctl.addr = srsp.addr;
+    srsp_ctl.poison = srsp.poison;
+  endfunction
 
   // response a fill gives each reader: one reader may keep E, merged readers share
   function automatic core_rsp_op_e fill_rsp_op(input core_req_op_e op, input grant_e grant,

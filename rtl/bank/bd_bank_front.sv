@@ -359,7 +359,10 @@ module bd_bank_front
 
   // line lock and write-back buffer lookup
   assign lookup.valid = p1_valid_q;
-  assign lookup.addr  = p1_pass_q.addr;
+  assign lookup.addr = p1_pass_q.addr;
+  assign lookup.p1_load = issue;
+  assign lookup.p1_next_addr = p0_pass.addr;
+  assign lookup.p1_next_valid = issue || (p1_valid_q && !p1_advance);
 
   // P2 register
   always_ff @(posedge clk) begin

@@ -3,6 +3,10 @@ interface bd_lookup_if;
   import bd_pkg::*;
   logic valid;
   line_addr_t addr;
+  // the pass entering P1 at the next edge, for the tracker's own copy
+  logic p1_load;
+  line_addr_t p1_next_addr;
+  logic p1_next_valid;
   logic trk_hit;
   trk_idx_t trk_owner;
   logic trk_remote;
@@ -16,6 +20,9 @@ interface bd_lookup_if;
   modport bank(
       output valid,
       output addr,
+      output p1_load,
+      output p1_next_addr,
+      output p1_next_valid,
       input trk_hit,
       input trk_owner,
       input trk_remote,
@@ -28,8 +35,9 @@ interface bd_lookup_if;
       input wbb_idx
   );
   modport trk(
-      input valid,
-      input addr,
+      input p1_load,
+      input p1_next_addr,
+      input p1_next_valid,
       output trk_hit,
       output trk_owner,
       output trk_remote,

@@ -6,4 +6,5 @@ interface bd_srsp_if;
   srsp_line_t srsp;
   modport src(output valid, output srsp, input ready);
   modport dst(input valid, input srsp, output ready);
+  modport mon(input valid, input srsp, input ready);
 endinterface

@@ -407,10 +407,20 @@ it only reaches their registers.
 SRSP intake
 ~~~~~~~~~~~
 
-Each core's SRSP messages (snoop responses and GrantAcks, without their data)
-are taken into an intake register of the tracker. The register is ready when
+Each core's SRSP messages (snoop responses and GrantAcks, whose beats ingress
+has already assembled into one message, and without their data) are taken
+into an intake register of the tracker. Ingress still holds a snoop response
+or GrantAck behind an earlier WbData of its core until that WbData's
+``EVT_WB_DONE``, so the intake register only ever sees messages that may take
+effect. The register is ready when
 it is empty or when its message leaves in the same cycle, and whether it
-leaves is decided from the tracker's registers only. The checks and effects
+leaves is decided from the tracker's registers only. For this the GrantAck
+check reads a registered copy of ``rac_served`` (``served_q``), one cycle
+behind the RAC. A GrantAck cannot reach the check before the copy is set,
+because ``rac_served`` sets in the cycle after the RAC writes the response
+line, the core's second beat leaves in that cycle at the earliest, and the
+check comes a cycle after the GrantAck's handshake. The ``await_ack`` that
+ingress reads uses the same copy. The checks and effects
 described below are made from the intake register, one cycle after the
 handshake. A snoop response leaves the register when it is checked (one check
 a cycle, round-robin over the cores). A GrantAck leaves when it is taken or
@@ -424,6 +434,11 @@ core's captured line into the entry's line, and keeps the response's poison
 in the entry. A completion pass is chosen only when the pending-snoop vector
 is empty, which is after the cycle in which the last response counted, so the
 pass never reads a line before its last write.
+
+Ingress and the tracker are reset together by ``rst_n``. A message handed
+over in a cycle in which ``rst_n`` is asserted is lost with the rest of the
+cache's state, and the SRSP ports of the block are closed from the first
+cycle of the reset, so no core's message is accepted and then lost.
 
 A GrantAck for entry e, with the address of the entry's request, is taken by
 the tracker when all of these hold:
@@ -462,7 +477,8 @@ alone:
      - the entry's line address
      -
    * - ``rel_way``
-     - the entry's way
+     - the entry's way, or ``evt.way`` when the ``EVT_FILL_DONE`` of the
+       entry's fill is seen in the same cycle
      - loaded from ``evt.way`` by the ``EVT_FILL_DONE`` that clears
        ``rel_fill_wait``
    * - ``rel_fill_wait``

@@ -387,3 +387,58 @@ tracker, the egress or the banks were built after the RAC's.
      - minor
      - The Events table lists addr and way for ``EVT_FILL_DONE``.
      - ``tracker``, ``top_remote_bw``
+
+Review of the tracker's control-only ports
+------------------------------------------
+
+The change that answers the tracker's lookups from its own registers, takes
+SRSP messages into an intake register, adds a stage to the release engines
+and moves snoop data into ``bd_snp_data`` was reviewed from the requirements
+and the changed sections of ``design.rst``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - TR-01
+     - A merged reader's GrantAck is taken in the cycle its fill's
+       ``EVT_FILL_DONE`` is seen, after the set hazard delayed the fill. The
+       text loaded the release record's way from the entry's way, which a
+       merged reader does not know, so a later miss could choose the held
+       line's way as its victim.
+     - serious
+     - The record takes ``evt.way`` when the fill's event is seen in the
+       cycle of the GrantAck. The text now says so. The RTL already did.
+     - ``tracker`` (GrantAck with the fill event in one cycle)
+   * - TR-02
+     - A snoop response with data has two beats, and the text captured the
+       data at the handshake, so the line written could hold beat 0 and an
+       old upper half.
+     - serious
+     - None needed in the design. Ingress assembles both beats into one
+       message before the tracker's handshake, and holds a response behind
+       an earlier WbData of its core. The text now says so.
+     - ``snp_data``, ``io_core_ingress``
+   * - TR-03
+     - The GrantAck decision read ``rac_served``, an input, and drove the
+       SRSP ready, ``busy`` and ``await_ack``, outputs, so a path still ran
+       through the tracker.
+     - minor
+     - The check and ``await_ack`` read a registered copy of
+       ``rac_served``. A GrantAck cannot be checked before the copy sets.
+     - ``make synth-unit UNIT=bd_tracker`` (no input-to-output path),
+       ``tracker``, ``top_remote_bw``
+   * - TR-04
+     - The intake register is ready in the first cycle of ``rst_n``, so a
+       message can be handed over and lost.
+     - minor
+     - None. Ingress and the tracker are reset together, the message is
+       lost with the rest of the cache's state, and the block's SRSP ports
+       are closed combinationally from the first cycle of the reset. The
+       text now says so.
+     - ``top_reset_cache``, ``top_reset_ports``

@@ -3,14 +3,15 @@
 
 Lines are drawn with shuf from every unit's RTL, half from control logic and
 half from the datapath, and each line takes the first operator of a fixed list
-that applies to it. The table is written only if it does not exist, and later
-draws only add rows.
+that applies to it. When one kind runs short, the other makes up the count.
+The table is written only if it does not exist, and later draws only add rows.
+A unit added later gets its share with --units.
 """
+import argparse
 import csv
 import os
 import re
 import subprocess
-import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.csv")
@@ -27,6 +28,7 @@ UNITS = {
     "fwd": "rtl/fwd/bd_fwd*.sv",
     "regs": "rtl/regs/bd_*.sv",
     "ecc": "rtl/ecc/bd_secded_*.sv",
+    "snp_data": ["rtl/trk/bd_snp_data.sv"],
 }
 
 # operator list, first match wins
@@ -59,9 +61,10 @@ def unit_files(pattern):
     return sorted(p for p in glob.glob(pattern, root_dir=ROOT) if not p.endswith("_chk.sv") and not p.endswith("_bind.sv"))
 
 
-def candidates():
+def candidates(units):
     rows = []
-    for unit, pattern in UNITS.items():
+    for unit in units:
+        pattern = UNITS[unit]
         for path in unit_files(pattern):
             in_assert = False
             with open(os.path.join(ROOT, path)) as handle:
@@ -101,13 +104,21 @@ def shuffled(items):
 
 
 def main():
-    count = int(sys.argv[1]) if len(sys.argv) > 1 else 30
+    parser = argparse.ArgumentParser()
+    parser.add_argument("count", nargs="?", type=int, default=30)
+    parser.add_argument("--units", default=",".join(UNITS), help="units to draw from, by name")
+    args = parser.parse_args()
+    units = args.units.split(",")
+    unknown = [unit for unit in units if unit not in UNITS]
+    if unknown:
+        raise SystemExit(f"unknown units: {' '.join(unknown)}")
+    count = args.count
     existing = []
     if os.path.exists(TABLE):
         with open(TABLE) as handle:
             existing = list(csv.DictReader(handle))
     taken = {(row["file"], row["line"]) for row in existing}
-    pool = [row for row in candidates() if (row[1], str(row[2])) not in taken]
+    pool = [row for row in candidates(units) if (row[1], str(row[2])) not in taken]
     control = [row for row in shuffled(pool) if row[5] == "control"]
     data = [row for row in shuffled(pool) if row[5] == "data"]
     # spread over units: round-robin by unit inside each kind
@@ -122,6 +133,9 @@ def main():
                     picked.append(by_unit[unit].pop(0))
         return picked
     picked = spread(control, count // 2) + spread(data, count - count // 2)
+    if len(picked) < count:
+        rest = [row for row in control + data if row not in picked]
+        picked += spread(rest, count - len(picked))
     fields = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
     start = max((int(row["id"][1:]) for row in existing), default=0)
     with open(TABLE, "w", newline="") as handle:
@@ -139,7 +153,7 @@ def main():
 DEFAULT_TEST = {
     "ingress": "io_core_ingress", "egress": "io_core_egress", "fabric": "io_fab_in",
     "bank": "bank", "tracker": "tracker", "rac": "rac", "wbb": "wbb", "fwd": "fwd",
-    "regs": "regs", "ecc": "ecc",
+    "regs": "regs", "ecc": "ecc", "snp_data": "snp_data",
 }
 
 def test_for(unit, path):

@@ -57,7 +57,7 @@ SYN_PATHS ?= 20
 UNIT ?= bd_bank
 
 # units synthesized, laid out and checked one by one
-UNITS := bd_wbb bd_regs bd_reset_ctl bd_fab_in bd_core_ingress bd_fab_out \
+UNITS := bd_wbb bd_regs bd_reset_ctl bd_fab_in bd_core_ingress bd_fab_out bd_snp_data \
 	bd_core_egress bd_rac bd_fwd bd_tracker bd_bank
 SYN_UNITS ?= $(UNITS)
 PNR_UNITS ?= $(UNITS)

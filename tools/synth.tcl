@@ -97,6 +97,13 @@ report_check_types > $out/limits.txt
 report_estimate -path_count 4 > $out/estimate.txt
 report_checks -path_count 200 -format end > $out/ends.txt
 
+# paths from input ports to output ports, a line for each output that an
+# input reaches, and the worst of them in full
+set outputs [all_outputs]
+set through [list -from [all_inputs -no_clocks] -to $outputs]
+report_checks {*}$through -path_count [llength $outputs] -format end > $out/through.txt
+report_checks {*}$through > $out/through_worst.txt
+
 # the estimate's worst paths again, cell by cell, for their depth
 set channel [open $out/estimate.txt r]
 set estimate [read $channel]

@@ -37,6 +37,10 @@ CHECK_START = re.compile(r"^Startpoint (?P<start>\S+), (rising|falling) edge of 
 CHECK_ROW = re.compile(r"^\s+[-\d.]+\s+[-\d.]+\s")
 CHECK_SLACK = re.compile(r"^\s+[-\d.]+\s+slack \((met|violated)\)$")
 CHECK_TIME = re.compile(r"^\s+[-\d.]+\s+(arrival at \S+ .*|required)$")
+THROUGH_END = re.compile(
+    r"^Endpoint (?P<end>\S+), slack (?P<slack>[-\d.]+), from (?P<start>\S+)$"
+)
+THROUGH_NONE = "no path is found"
 ESTIMATE_PROSE = ("Module ", "Figures ", "Times count", "Cells have no names here")
 CELL_ROW = re.compile(r"^\s+(?P<count>\d+)\s+(?P<area>[\d.]+)\s+(?P<cell>\S+)$")
 MACRO = re.compile(r"^fake(ram|regfile)")
@@ -167,6 +171,40 @@ def parse_checks(path):
     return depths
 
 
+def parse_through(path):
+    lines = [line for line in read_lines(path) if line.strip()]
+    if [line.strip() for line in lines] == [THROUGH_NONE]:
+        return []
+    paths = []
+    for line in lines:
+        row = THROUGH_END.match(line)
+        if not row:
+            raise ReportError(f"{path}: cannot read '{line}'")
+        paths.append({"start": row["start"], "end": row["end"], "slack": float(row["slack"])})
+    return sorted(paths, key=lambda item: item["slack"])
+
+
+def parse_through_worst(path, through):
+    lines = [line.strip() for line in read_lines(path) if line.strip()]
+    if lines == [THROUGH_NONE]:
+        if through:
+            raise ReportError(f"{path}: no path, but {len(through)} in the list")
+        return None
+    if not through:
+        raise ReportError(f"{path}: a path, but none in the list")
+    depths = parse_checks(path)
+    if len(depths) != 1:
+        raise ReportError(f"{path}: expected one path, found {len(depths)}")
+    (start, end), depth = next(iter(depths.items()))
+    found = [item for item in through if (item["start"], item["end"]) == (start, end)]
+    if not found or found[0]["slack"] > through[0]["slack"]:
+        raise ReportError(f"{path}: the path from {start} to {end} is not the worst of the list")
+    # of paths with equal slack, the one shown in full goes first
+    through.remove(found[0])
+    through.insert(0, found[0])
+    return depth
+
+
 def instance(pin):
     return pin.rsplit("/", 1)[0]
 
@@ -194,6 +232,8 @@ def main():
     parser.add_argument("folder", type=Path)
     parser.add_argument("--log", type=Path, required=True)
     parser.add_argument("--paths", type=int, default=10)
+    parser.add_argument("--no-through-paths", action="store_true",
+                        help="fail on any path from an input port to an output port")
     args = parser.parse_args()
 
     try:
@@ -202,6 +242,8 @@ def main():
         paths = parse_paths(args.folder / "estimate.txt")
         depths = parse_checks(args.folder / "paths.txt")
         (cells, area), macros = parse_cells(args.folder / "cells.txt")
+        through = parse_through(args.folder / "through.txt")
+        through_depth = parse_through_worst(args.folder / "through_worst.txt", through)
     except ReportError as error:
         print(f"synthesis summary: {error}", file=sys.stderr)
         return 1
@@ -227,11 +269,30 @@ def main():
         depth = "-" if depth is None else str(depth)
         print(f"{item['slack']:8.0f} {depth:>5}  {item['start']} -> {item['end']}")
 
+    print()
+    if not through:
+        print("input to output      none")
+    else:
+        print(f"input to output      {len(through)} outputs reached, slack by ideal clock")
+        shown = through[:args.paths] if args.no_through_paths else through[:1]
+        print(f"{'slack':>8} {'depth':>5}  start -> end")
+        for number, item in enumerate(shown):
+            depth = str(through_depth) if number == 0 else "-"
+            print(f"{item['slack']:8.0f} {depth:>5}  {item['start']} -> {item['end']}")
+
+    status = 0
     if estimate["slack"] < 0:
         print(f"synthesis summary: the clock of {estimate['period']:.0f} ps is missed by "
               f"{-estimate['slack']:.0f} ps", file=sys.stderr)
-        return 2
-    return 0
+        status = 2
+    if through and args.no_through_paths:
+        worst = through[0]
+        print(f"synthesis summary: this unit must have no path from an input to an output, "
+              f"but {len(through)} outputs have one, the worst from {worst['start']} to "
+              f"{worst['end']} (slack {worst['slack']:.0f} ps, depth {through_depth})",
+              file=sys.stderr)
+        status = 3
+    return status
 
 
 if __name__ == "__main__":

@@ -69,8 +69,14 @@ EQ_SYNTH ?= 1
 # defaults (NUM_ERR_SRC is ERR_BANK0 + NUM_BANKS there)
 PARAMS_bd_regs := NUM_ERR_SRC=14
 
+# Units whose layout takes the port budgets of the constraints on both sides
+# of every port, so no path may run from an input port to an output port.
+# Their synthesis fails on such a path, and the others only report it.
+NO_THROUGH_PATHS := bd_tracker bd_snp_data
+
 # $(1) top, $(2) file list, $(3) folder, $(4) "any" to pass a missed clock or
-# "parts" to pass any summary, $(5) modules kept whole
+# a forbidden path from input to output, or "parts" to pass any summary,
+# $(5) modules kept whole
 synthesize = @echo "synthesis of $(1) from $(2) in $(3)"; mkdir -p $(3) && \
 	SYNTH_TOP=$(1) SYNTH_FILES=$(2) SYNTH_OUT=$(3) SYNTH_SDC=$(SYN_SDC) \
 	SYNTH_PARAMS='$(PARAMS_$(1))' SYNTH_KEEP='$(5)' \
@@ -79,9 +85,10 @@ synthesize = @echo "synthesis of $(1) from $(2) in $(3)"; mkdir -p $(3) && \
 	SYNTH_RC_FILE=$(ASAP7_RC) SYNTH_DONT_USE='$(ASAP7_DONT_USE)' \
 	SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_PATHS=$(SYN_PATHS) \
 	$(SYNTH_CMD) > $(3)/synth.log 2>&1 || { tail -n 20 $(3)/synth.log; exit 1; }; \
-	$(SYNTH_SUMMARY) $(3) --log $(3)/synth.log > $(3)/summary.txt; \
+	$(SYNTH_SUMMARY) $(3) --log $(3)/synth.log \
+		$(if $(filter $(1),$(NO_THROUGH_PATHS)),--no-through-paths) > $(3)/summary.txt; \
 	status=$$?; cat $(3)/summary.txt; \
-	if [ $$status -eq 2 ] && [ "$(4)" = any ]; then status=0; fi; \
+	if [ $$status -ge 2 ] && [ "$(4)" = any ]; then status=0; fi; \
 	if [ "$(4)" = parts ]; then status=0; fi; exit $$status
 
 .PHONY: synth synth-full synth-reduced synth-unit synth-units pnr

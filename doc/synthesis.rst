@@ -92,8 +92,11 @@ Make targets
      - ``build/gate``
 
 Every synthesis writes a summary of cells, area, slack and the worst paths
-(``summary.txt``). The target fails if a report is missing or cannot be
-read, and if the clock is missed by the estimate of the layout. Layout fails
+(``summary.txt``), with the number of outputs that a path from an input
+port reaches and the worst such path. The target fails if a report is
+missing or cannot be read, if the clock is missed by the estimate of the
+layout, and, for a unit of ``NO_THROUGH_PATHS``, if any path runs from an
+input port to an output port. Layout fails
 on any unrouted net, any router DRC violation, negative setup or hold slack
 at either corner, a corner without timing figures, and a DRC report that
 cannot be read. The gate-level targets run outside CI and pass only on exit
@@ -128,6 +131,14 @@ no clock-to-output delay. The resets (``rst_n``, ``apb_rst_n``, ``por_n``)
 are synchronous and timed like any other input. A unit laid out alone has
 the same budgets at its own ports, so it has 40% of the cycle for a path
 from port to port.
+
+``bd_tracker`` and the snoop data buffer ``bd_snp_data`` must have no path
+from an input port to an output port. The tracker's layout missed setup on
+such paths (see the layout results), and with none the budgets of both sides
+never meet inside the unit. The two units are listed in ``NO_THROUGH_PATHS``
+in the Makefile, and their synthesis fails on such a path. For every other
+unit the summary gives the number of outputs reached from an input and the
+worst path, and the full list is in ``through.txt`` of the synthesis folder.
 
 Synthesis settings
 ------------------
@@ -491,6 +502,66 @@ port through the tracker's GrantAck check to its error record. Depth counts
 the cells between the launching register or port and the end. The tracker
 alone has only the 40% of the cycle that the port budgets leave for its lock
 lookup, which is also its budget in a layout unit by unit.
+
+``make synth-unit UNIT=bd_tracker`` fails, because 172 outputs of the
+tracker are reached from its inputs. The table gives the paths by input
+and output, with the slack by ideal clocks of the worst path in each group.
+The lookup answers come from the bank's lookup address through the compare
+with every entry, the SRSP ready from the SRSP valid and the transaction ID
+of the response, and ``await_ack`` from ``wake.rac_served``.
+
+.. list-table:: Paths from input to output of ``bd_tracker``
+   :header-rows: 1
+
+   * - Inputs
+     - Outputs
+     - Outputs reached
+     - Worst path
+     - Slack (ps)
+   * - ``lookup[b].addr``
+     - ``lookup[b].trk_locked_ways``, ``trk_owner``, ``trk_hit``,
+       ``trk_mergeable``, ``trk_remote``
+     - 100
+     - ``lookup[2].addr[14]`` to ``lookup[2].trk_locked_ways[11]``, depth 19
+     - +140
+   * - ``lookup[b].valid``
+     - ``lookup[b].trk_hit``, ``trk_mergeable``, ``trk_remote``
+     - 12
+     - ``lookup[0].valid`` to ``lookup[0].trk_remote``
+     - +960
+   * - ``wake.rac_filling``
+     - ``lookup[b].trk_mergeable``, ``trk_remote``
+     - 8
+     - ``wake.rac_filling[56]`` to ``lookup[1].trk_mergeable``
+     - +641
+   * - ``srsp[c].srsp[556:554]`` (the transaction ID)
+     - ``srsp[c].ready``
+     - 8
+     - ``srsp[1].srsp[556]`` to ``srsp[1].ready``
+     - +230
+   * - ``srsp[c].valid``
+     - ``srsp[c].ready`` of every core
+     - 8
+     - ``srsp[3].valid`` to ``srsp[1].ready``
+     - +339
+   * - ``wake.rac_served``
+     - ``srsp[c].ready``
+     - 8
+     - ``wake.rac_served[57]`` to ``srsp[7].ready``
+     - +683
+   * - ``wake.rac_served``
+     - ``alloc.await_ack``, each from its own entry
+     - 64
+     - ``wake.rac_served[49]`` to ``alloc.await_ack[49]``
+     - +977
+
+The synthesis reports only the worst input for each output, so the rows
+were found by a separate report from each input bus. An output reached from
+several buses is counted in each of their rows. The layout
+estimate puts the worst lookup path at +35 ps (``lookup[3].addr[30]`` to
+``lookup[3].trk_owner[2]``), as in the worst paths above. No other input
+(``rst_n``, ``alloc``, ``evt``, ``done`` and ``replay`` ready, ``snp``
+ready, ``wake.wbb_retire`` and ``wake.rac_merge_closed``) reaches an output.
 
 Layout results
 --------------

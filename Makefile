@@ -141,12 +141,17 @@ equivalence = EQ_FILES=$(RTL_FULL) EQ_PARAMS='$(PARAMS_$(1))' EQ_LIBS='$(ASAP7_W
 
 # A unit too large to check whole is checked in parts. Its synthesis keeps
 # the modules listed here, each is checked against its own RTL, and the rest
-# against the RTL with these modules as black boxes. The summary of such a
-# synthesis cannot read the reports of the kept modules and is not checked.
-EQ_PARTS_bd_tracker := bd_trk_entry bd_trk_release bd_trk_snoop bd_trk_srsp \
+# against the RTL with these modules as black boxes. The same synthesis gives
+# the cells of each part. Its summary cannot read the reports of the kept
+# modules and is not checked.
+PARTS_bd_tracker := bd_trk_entry bd_trk_release bd_trk_snoop bd_trk_srsp \
 	bd_trk_pass bd_trk_age bd_trk_lookup
+synthesize_parts = $(call synthesize,$(1),$(RTL_FULL),$(SYN_BUILD)/$(1)_parts,parts,$(PARTS_$(1)))
 
 .PHONY: equiv equiv-routed
+
+synth-parts-%:
+	$(call synthesize_parts,$*)
 
 equiv: $(addprefix equiv-synth-,$(EQ_UNITS))
 
@@ -157,8 +162,8 @@ equiv-synth-%:
 	$(call equivalence,$*,$(SYN_BUILD)/$*/$*.v,$(EQ_BUILD)/$*/synth)
 
 equiv-parts-%:
-	$(if $(filter 1,$(EQ_SYNTH)),$(call synthesize,$*,$(RTL_FULL),$(SYN_BUILD)/$*_parts,parts,$(EQ_PARTS_$*)))
-	EQ_PARTS='$(EQ_PARTS_$*)' $(call equivalence,$*,$(SYN_BUILD)/$*_parts/$*.v,$(EQ_BUILD)/$*/parts,$(SYN_BUILD)/$*_parts/stages)
+	$(if $(filter 1,$(EQ_SYNTH)),$(call synthesize_parts,$*))
+	EQ_PARTS='$(PARTS_$*)' $(call equivalence,$*,$(SYN_BUILD)/$*_parts/$*.v,$(EQ_BUILD)/$*/parts,$(SYN_BUILD)/$*_parts/stages)
 
 # the routed netlist is compared against the synthesis that the layout used
 equiv-routed-%:

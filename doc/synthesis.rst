@@ -78,10 +78,13 @@ Make targets
      - equivalence of each routed netlist with its RTL
        (``make equiv-routed-UNIT`` for one)
      - ``build/eq/UNIT/routed``
+   * - ``make synth-parts-UNIT``
+     - synthesis of a unit with the modules of ``PARTS_UNIT`` kept whole,
+       which gives the cells of each part
+     - ``build/syn/UNIT_parts``
    * - ``make equiv-parts-UNIT``
-     - synthesis of a unit with the modules of ``EQ_PARTS_UNIT`` kept whole,
-       and equivalence of each part with its own RTL (``EQ_SYNTH=0`` as
-       above)
+     - the same synthesis, and equivalence of each part with its own RTL
+       (``EQ_SYNTH=0`` as above)
      - ``build/syn/UNIT_parts``, ``build/eq/UNIT/parts``
    * - ``make gate-test``
      - a top-level test (``GATE_TEST``, ``wb_l1_victim`` by default) on the
@@ -449,6 +452,83 @@ from ``make synth-unit UNIT=...`` for the units.
    * - ``fakeram7_64x256``
      - 3
      - write-back buffer
+
+The tracker is to be restructured so that no path runs from an input port
+to an output port. A register stage will be added to ``bd_trk_release``,
+and the snoop data buffer will move out of the tracker into a unit of its
+own, ``bd_snp_data``. The table gives the cells of the tracker by part in
+the structure before that change, with the RTL of 1884a30. They come from
+``make synth-parts-bd_tracker``, which synthesizes the unit with the
+modules of ``PARTS_bd_tracker`` kept whole, and are read from ``cells.txt``
+of its folder. No logic is shared or optimised across a kept border, so
+the parts add up to 377,807 cells and 47,166.7 um2, against 276,692 cells
+and 37,143.2 um2 in the flat synthesis of ``make synth-unit
+UNIT=bd_tracker``. Both areas include the 1,834.6 um2 of the eight
+regfiles, which count as eight cells.
+
+.. list-table:: Cells of ``bd_tracker`` by part, structure before the restructure (``make synth-parts-bd_tracker``)
+   :header-rows: 1
+
+   * - Part
+     - Modules
+     - Instances
+     - Cells
+     - Registers
+     - Area (um2)
+   * - lookups
+     - ``bd_trk_lookup``
+     - 4
+     - 74,140 (18,535 each)
+     - 0
+     - 8,885.2
+   * - entries
+     - ``bd_trk_entry``
+     - 64
+     - 73,984 (1,156 each)
+     - 12,544
+     - 9,308.8
+   * - release engines
+     - ``bd_trk_release`` with its ``bd_trk_oldest``, one for each
+       ``BANK``
+     - 4
+     - 49,113 (12,261 to 12,323 each)
+     - 1,028
+     - 5,799.5
+   * - snoops and snoop responses
+     - ``bd_trk_snoop``, ``bd_trk_srsp``
+     - 1 each
+     - 20,981 (6,024 and 14,957)
+     - 763
+     - 2,411.4
+   * - passes
+     - ``bd_trk_pass``
+     - 1
+     - 22,442
+     - 2,610
+     - 2,900.6
+   * - wait-list ages
+     - ``bd_trk_age``
+     - 1
+     - 17,429
+     - 3,160
+     - 2,545.1
+   * - rest of the unit: glue, forward waiters, the match logic of each
+       entry and the snoop data buffer with its eight regfiles
+     - ``bd_tracker``
+     - 1
+     - 119,718
+     - 868
+     - 15,316.1
+   * - all
+     -
+     -
+     - 377,807
+     - 20,973
+     - 47,166.7
+
+The parts synthesis meets the clock by 8 ps by the layout estimate, and the
+flat one by 35 ps. When the module list changes, ``PARTS_bd_tracker`` in the
+Makefile is changed with it.
 
 Worst paths
 -----------
@@ -936,7 +1016,7 @@ has never given an answer: not in 46 minutes on one thread before the
 merge, nor in 15 minutes on a later RTL, nor in 31 minutes on three
 threads, after which it was stopped because the machine had run out of
 memory. ``make equiv-parts-bd_tracker`` synthesizes the unit again with the
-modules of ``EQ_PARTS_bd_tracker`` kept whole, so that each is built once
+modules of ``PARTS_bd_tracker`` kept whole, so that each is built once
 for all its instances. The rest of the unit is checked against its RTL with
 these modules as black boxes, whose outputs are free there and whose inputs
 are compared. Each kept module is then checked against its own RTL,

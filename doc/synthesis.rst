@@ -326,6 +326,15 @@ packed where the entries and the compare logic can gather round them. The
 groups outside the lookup share the rest of the edges evenly, one pin every
 0.112 um, and no pin lies within 5 um of a corner.
 
+Settings for the tracker without its line data, and for the snoop data
+buffer that takes it, are kept ready in ``syn/pnr/bd_tracker_next.mk`` and
+``syn/pnr/bd_snp_data.mk``. Neither is read by a layout of the present RTL.
+The first replaces ``bd_tracker.mk`` when the tracker loses its regfiles. It
+has no macro script and sets the die by a core utilization of 40%. The
+second sets a die of 200 um for the buffer's 6,638 pins, and places each of
+the eight regfiles 30 um inside the half edge that holds the pins of its 64
+bits of the line (``macros_bd_snp_data.tcl``, ``pins_bd_snp_data.tcl``).
+
 Synthesis results
 -----------------
 

@@ -136,9 +136,9 @@ the same budgets at its own ports, so it has 40% of the cycle for a path
 from port to port.
 
 ``bd_tracker`` and the snoop data buffer ``bd_snp_data`` must have no path
-from an input port to an output port. The tracker's layout missed setup on
-such paths (see the layout results), and with none the budgets of both sides
-never meet inside the unit. The two units are listed in ``NO_THROUGH_PATHS``
+from an input port to an output port. Such a path has only the 40% of the
+cycle that the two port budgets leave, and the tracker's layout missed setup
+on its lookup paths of that kind (see Layout results). The two units are listed in ``NO_THROUGH_PATHS``
 in the Makefile, and their synthesis fails on such a path. For every other
 unit the summary gives the number of outputs reached from an input and the
 worst path, and the full list is in ``through.txt`` of the synthesis folder.
@@ -650,7 +650,8 @@ several buses is counted in each of their rows. The layout
 estimate puts the worst lookup path at +35 ps (``lookup[3].addr[30]`` to
 ``lookup[3].trk_owner[2]``), as in the worst paths above. No other input
 (``rst_n``, ``alloc``, ``evt``, ``done`` and ``replay`` ready, ``snp``
-ready, ``wake.wbb_retire`` and ``wake.rac_merge_closed``) reaches an output.
+ready, ``wake.wbb_retire``, ``wake.wbb_retire_addr`` and
+``wake.rac_merge_closed``) reaches an output.
 
 Layout results
 --------------

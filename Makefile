@@ -69,8 +69,14 @@ EQ_SYNTH ?= 1
 # defaults (NUM_ERR_SRC is ERR_BANK0 + NUM_BANKS there)
 PARAMS_bd_regs := NUM_ERR_SRC=14
 
+# Units whose layout takes the port budgets of the constraints on both sides
+# of every port, so no path may run from an input port to an output port.
+# Their synthesis fails on such a path, and the others only report it.
+NO_THROUGH_PATHS := bd_tracker bd_snp_data
+
 # $(1) top, $(2) file list, $(3) folder, $(4) "any" to pass a missed clock or
-# "parts" to pass any summary, $(5) modules kept whole
+# a forbidden path from input to output, or "parts" to pass any summary,
+# $(5) modules kept whole
 synthesize = @echo "synthesis of $(1) from $(2) in $(3)"; mkdir -p $(3) && \
 	SYNTH_TOP=$(1) SYNTH_FILES=$(2) SYNTH_OUT=$(3) SYNTH_SDC=$(SYN_SDC) \
 	SYNTH_PARAMS='$(PARAMS_$(1))' SYNTH_KEEP='$(5)' \
@@ -79,9 +85,10 @@ synthesize = @echo "synthesis of $(1) from $(2) in $(3)"; mkdir -p $(3) && \
 	SYNTH_RC_FILE=$(ASAP7_RC) SYNTH_DONT_USE='$(ASAP7_DONT_USE)' \
 	SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_PATHS=$(SYN_PATHS) \
 	$(SYNTH_CMD) > $(3)/synth.log 2>&1 || { tail -n 20 $(3)/synth.log; exit 1; }; \
-	$(SYNTH_SUMMARY) $(3) --log $(3)/synth.log > $(3)/summary.txt; \
+	$(SYNTH_SUMMARY) $(3) --log $(3)/synth.log \
+		$(if $(filter $(1),$(NO_THROUGH_PATHS)),--no-through-paths) > $(3)/summary.txt; \
 	status=$$?; cat $(3)/summary.txt; \
-	if [ $$status -eq 2 ] && [ "$(4)" = any ]; then status=0; fi; \
+	if [ $$status -ge 2 ] && [ "$(4)" = any ]; then status=0; fi; \
 	if [ "$(4)" = parts ]; then status=0; fi; exit $$status
 
 .PHONY: synth synth-full synth-reduced synth-unit synth-units pnr
@@ -134,12 +141,17 @@ equivalence = EQ_FILES=$(RTL_FULL) EQ_PARAMS='$(PARAMS_$(1))' EQ_LIBS='$(ASAP7_W
 
 # A unit too large to check whole is checked in parts. Its synthesis keeps
 # the modules listed here, each is checked against its own RTL, and the rest
-# against the RTL with these modules as black boxes. The summary of such a
-# synthesis cannot read the reports of the kept modules and is not checked.
-EQ_PARTS_bd_tracker := bd_trk_entry bd_trk_release bd_trk_snoop bd_trk_srsp \
+# against the RTL with these modules as black boxes. The same synthesis gives
+# the cells of each part. Its summary cannot read the reports of the kept
+# modules and is not checked.
+PARTS_bd_tracker := bd_trk_entry bd_trk_release bd_trk_snoop bd_trk_srsp \
 	bd_trk_pass bd_trk_age bd_trk_lookup
+synthesize_parts = $(call synthesize,$(1),$(RTL_FULL),$(SYN_BUILD)/$(1)_parts,parts,$(PARTS_$(1)))
 
 .PHONY: equiv equiv-routed
+
+synth-parts-%:
+	$(call synthesize_parts,$*)
 
 equiv: $(addprefix equiv-synth-,$(EQ_UNITS))
 
@@ -150,8 +162,8 @@ equiv-synth-%:
 	$(call equivalence,$*,$(SYN_BUILD)/$*/$*.v,$(EQ_BUILD)/$*/synth)
 
 equiv-parts-%:
-	$(if $(filter 1,$(EQ_SYNTH)),$(call synthesize,$*,$(RTL_FULL),$(SYN_BUILD)/$*_parts,parts,$(EQ_PARTS_$*)))
-	EQ_PARTS='$(EQ_PARTS_$*)' $(call equivalence,$*,$(SYN_BUILD)/$*_parts/$*.v,$(EQ_BUILD)/$*/parts,$(SYN_BUILD)/$*_parts/stages)
+	$(if $(filter 1,$(EQ_SYNTH)),$(call synthesize_parts,$*))
+	EQ_PARTS='$(PARTS_$*)' $(call equivalence,$*,$(SYN_BUILD)/$*_parts/$*.v,$(EQ_BUILD)/$*/parts,$(SYN_BUILD)/$*_parts/stages)
 
 # the routed netlist is compared against the synthesis that the layout used
 equiv-routed-%:

@@ -78,10 +78,13 @@ Make targets
      - equivalence of each routed netlist with its RTL
        (``make equiv-routed-UNIT`` for one)
      - ``build/eq/UNIT/routed``
+   * - ``make synth-parts-UNIT``
+     - synthesis of a unit with the modules of ``PARTS_UNIT`` kept whole,
+       which gives the cells of each part
+     - ``build/syn/UNIT_parts``
    * - ``make equiv-parts-UNIT``
-     - synthesis of a unit with the modules of ``EQ_PARTS_UNIT`` kept whole,
-       and equivalence of each part with its own RTL (``EQ_SYNTH=0`` as
-       above)
+     - the same synthesis, and equivalence of each part with its own RTL
+       (``EQ_SYNTH=0`` as above)
      - ``build/syn/UNIT_parts``, ``build/eq/UNIT/parts``
    * - ``make gate-test``
      - a top-level test (``GATE_TEST``, ``wb_l1_victim`` by default) on the
@@ -92,8 +95,11 @@ Make targets
      - ``build/gate``
 
 Every synthesis writes a summary of cells, area, slack and the worst paths
-(``summary.txt``). The target fails if a report is missing or cannot be
-read, and if the clock is missed by the estimate of the layout. Layout fails
+(``summary.txt``), with the number of outputs that a path from an input
+port reaches and the worst such path. The target fails if a report is
+missing or cannot be read, if the clock is missed by the estimate of the
+layout, and, for a unit of ``NO_THROUGH_PATHS``, if any path runs from an
+input port to an output port. Layout fails
 on any unrouted net, any router DRC violation, negative setup or hold slack
 at either corner, a corner without timing figures, and a DRC report that
 cannot be read. The gate-level targets run outside CI and pass only on exit
@@ -128,6 +134,14 @@ no clock-to-output delay. The resets (``rst_n``, ``apb_rst_n``, ``por_n``)
 are synchronous and timed like any other input. A unit laid out alone has
 the same budgets at its own ports, so it has 40% of the cycle for a path
 from port to port.
+
+``bd_tracker`` and the snoop data buffer ``bd_snp_data`` must have no path
+from an input port to an output port. Such a path has only the 40% of the
+cycle that the two port budgets leave, and the tracker's layout missed setup
+on its lookup paths of that kind (see Layout results). The two units are listed in ``NO_THROUGH_PATHS``
+in the Makefile, and their synthesis fails on such a path. For every other
+unit the summary gives the number of outputs reached from an input and the
+worst path, and the full list is in ``through.txt`` of the synthesis folder.
 
 Synthesis settings
 ------------------
@@ -312,6 +326,15 @@ packed where the entries and the compare logic can gather round them. The
 groups outside the lookup share the rest of the edges evenly, one pin every
 0.112 um, and no pin lies within 5 um of a corner.
 
+Settings for the tracker without its line data, and for the snoop data
+buffer that takes it, are kept ready in ``syn/pnr/bd_tracker_next.mk`` and
+``syn/pnr/bd_snp_data.mk``. Neither is read by a layout of the present RTL.
+The first replaces ``bd_tracker.mk`` when the tracker loses its regfiles. It
+has no macro script and sets the die by a core utilization of 40%. The
+second sets a die of 200 um for the buffer's 6,638 pins, and places each of
+the eight regfiles 30 um inside the half edge that holds the pins of its 64
+bits of the line (``macros_bd_snp_data.tcl``, ``pins_bd_snp_data.tcl``).
+
 Synthesis results
 -----------------
 
@@ -439,6 +462,83 @@ from ``make synth-unit UNIT=...`` for the units.
      - 3
      - write-back buffer
 
+The tracker is to be restructured so that no path runs from an input port
+to an output port. A register stage will be added to ``bd_trk_release``,
+and the snoop data buffer will move out of the tracker into a unit of its
+own, ``bd_snp_data``. The table gives the cells of the tracker by part in
+the structure before that change, with the RTL of 1884a30. They come from
+``make synth-parts-bd_tracker``, which synthesizes the unit with the
+modules of ``PARTS_bd_tracker`` kept whole, and are read from ``cells.txt``
+of its folder. No logic is shared or optimised across a kept border, so
+the parts add up to 377,807 cells and 47,166.7 um2, against 276,692 cells
+and 37,143.2 um2 in the flat synthesis of ``make synth-unit
+UNIT=bd_tracker``. Both areas include the 1,834.6 um2 of the eight
+regfiles, which count as eight cells.
+
+.. list-table:: Cells of ``bd_tracker`` by part, structure before the restructure (``make synth-parts-bd_tracker``)
+   :header-rows: 1
+
+   * - Part
+     - Modules
+     - Instances
+     - Cells
+     - Registers
+     - Area (um2)
+   * - lookups
+     - ``bd_trk_lookup``
+     - 4
+     - 74,140 (18,535 each)
+     - 0
+     - 8,885.2
+   * - entries
+     - ``bd_trk_entry``
+     - 64
+     - 73,984 (1,156 each)
+     - 12,544
+     - 9,308.8
+   * - release engines
+     - ``bd_trk_release`` with its ``bd_trk_oldest``, one for each
+       ``BANK``
+     - 4
+     - 49,113 (12,261 to 12,323 each)
+     - 1,028
+     - 5,799.5
+   * - snoops and snoop responses
+     - ``bd_trk_snoop``, ``bd_trk_srsp``
+     - 1 each
+     - 20,981 (6,024 and 14,957)
+     - 763
+     - 2,411.4
+   * - passes
+     - ``bd_trk_pass``
+     - 1
+     - 22,442
+     - 2,610
+     - 2,900.6
+   * - wait-list ages
+     - ``bd_trk_age``
+     - 1
+     - 17,429
+     - 3,160
+     - 2,545.1
+   * - rest of the unit: glue, forward waiters, the match logic of each
+       entry and the snoop data buffer with its eight regfiles
+     - ``bd_tracker``
+     - 1
+     - 119,718
+     - 868
+     - 15,316.1
+   * - all
+     -
+     -
+     - 377,807
+     - 20,973
+     - 47,166.7
+
+The parts synthesis meets the clock by 8 ps by the layout estimate, and the
+flat one by 35 ps. When the module list changes, ``PARTS_bd_tracker`` in the
+Makefile is changed with it.
+
 Worst paths
 -----------
 
@@ -491,6 +591,67 @@ port through the tracker's GrantAck check to its error record. Depth counts
 the cells between the launching register or port and the end. The tracker
 alone has only the 40% of the cycle that the port budgets leave for its lock
 lookup, which is also its budget in a layout unit by unit.
+
+``make synth-unit UNIT=bd_tracker`` fails, because 172 outputs of the
+tracker are reached from its inputs. The table gives the paths by input
+and output, with the slack by ideal clocks of the worst path in each group.
+The lookup answers come from the bank's lookup address through the compare
+with every entry, the SRSP ready from the SRSP valid and the transaction ID
+of the response, and ``await_ack`` from ``wake.rac_served``.
+
+.. list-table:: Paths from input to output of ``bd_tracker``
+   :header-rows: 1
+
+   * - Inputs
+     - Outputs
+     - Outputs reached
+     - Worst path
+     - Slack (ps)
+   * - ``lookup[b].addr``
+     - ``lookup[b].trk_locked_ways``, ``trk_owner``, ``trk_hit``,
+       ``trk_mergeable``, ``trk_remote``
+     - 100
+     - ``lookup[2].addr[14]`` to ``lookup[2].trk_locked_ways[11]``, depth 19
+     - +140
+   * - ``lookup[b].valid``
+     - ``lookup[b].trk_hit``, ``trk_mergeable``, ``trk_remote``
+     - 12
+     - ``lookup[0].valid`` to ``lookup[0].trk_remote``
+     - +960
+   * - ``wake.rac_filling``
+     - ``lookup[b].trk_mergeable``, ``trk_remote``
+     - 8
+     - ``wake.rac_filling[56]`` to ``lookup[1].trk_mergeable``
+     - +641
+   * - ``srsp[c].srsp[556:554]`` (the transaction ID)
+     - ``srsp[c].ready``
+     - 8
+     - ``srsp[1].srsp[556]`` to ``srsp[1].ready``
+     - +230
+   * - ``srsp[c].valid``
+     - ``srsp[c].ready`` of every core
+     - 8
+     - ``srsp[3].valid`` to ``srsp[1].ready``
+     - +339
+   * - ``wake.rac_served``
+     - ``srsp[c].ready``
+     - 8
+     - ``wake.rac_served[57]`` to ``srsp[7].ready``
+     - +683
+   * - ``wake.rac_served``
+     - ``alloc.await_ack``, each from its own entry
+     - 64
+     - ``wake.rac_served[49]`` to ``alloc.await_ack[49]``
+     - +977
+
+The synthesis reports only the worst input for each output, so the rows
+were found by a separate report from each input bus. An output reached from
+several buses is counted in each of their rows. The layout
+estimate puts the worst lookup path at +35 ps (``lookup[3].addr[30]`` to
+``lookup[3].trk_owner[2]``), as in the worst paths above. No other input
+(``rst_n``, ``alloc``, ``evt``, ``done`` and ``replay`` ready, ``snp``
+ready, ``wake.wbb_retire``, ``wake.wbb_retire_addr`` and
+``wake.rac_merge_closed``) reaches an output.
 
 Layout results
 --------------
@@ -865,7 +1026,7 @@ has never given an answer: not in 46 minutes on one thread before the
 merge, nor in 15 minutes on a later RTL, nor in 31 minutes on three
 threads, after which it was stopped because the machine had run out of
 memory. ``make equiv-parts-bd_tracker`` synthesizes the unit again with the
-modules of ``EQ_PARTS_bd_tracker`` kept whole, so that each is built once
+modules of ``PARTS_bd_tracker`` kept whole, so that each is built once
 for all its instances. The rest of the unit is checked against its RTL with
 these modules as black boxes, whose outputs are free there and whose inputs
 are compared. Each kept module is then checked against its own RTL,

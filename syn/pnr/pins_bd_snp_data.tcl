@@ -6,8 +6,8 @@ set pass_bits 512
 set core_edges {left left left top top top bottom bottom}
 set bank_edges {right right right bottom}
 
-proc pin_edge { name } {
-  global pass_bits core_edges bank_edges
+# the flow sources this file inside a procedure, so the lists are passed in
+proc pin_edge { name pass_bits core_edges bank_edges } {
   if { [regexp {^srsp\[([0-9]+)\]} $name -> core] } {
     return [lindex $core_edges $core]
   }
@@ -25,7 +25,7 @@ foreach bterm [[ord::get_db_block] getBTerms] {
   if { $name eq "clk" || [$bterm getSigType] in {POWER GROUND} } {
     continue
   }
-  dict lappend edge_pins [pin_edge $name] $name
+  dict lappend edge_pins [pin_edge $name $pass_bits $core_edges $bank_edges] $name
 }
 
 dict for { edge names } $edge_pins {

@@ -5,6 +5,8 @@
 # take the middle of the top edge, and each core's snoop response pins take a
 # stretch of the other edges.
 
+source [file join [file dirname [info script]] pins_perimeter.tcl]
+
 # side and bits a core of each bus that is split by core
 set core_buses {
   trk_alloc.rel_addr {status 320}
@@ -60,82 +62,15 @@ set order [concat \
   shared \
   [lmap core {3 2 1 0} { list response $core }]]
 
-# Every group takes a length of the perimeter in proportion to its pins.
 # The request side is centred on the bottom edge, with a pin every 0.1 um
 # (slots are 0.096 um apart) to keep it short, and the other groups share
-# the rest of the perimeter evenly.
-set request_pitch 0.1
-set die [[ord::get_db_block] getDieArea]
-set width [ord::dbu_to_microns [$die dx]]
-set height [ord::dbu_to_microns [$die dy]]
-set perimeter [expr {2 * ($width + $height)}]
-set request_side 0
-set others 0
+# the rest of the perimeter evenly. A stretch that turns a corner is cut in
+# two, and a piece under 10 um goes to the other piece, since the corners
+# take some of its slots.
+set pitches {}
 foreach group $order {
   if { [regexp {^(request|status|banks)} $group] } {
-    incr request_side [llength [dict get $group_pins $group]]
-  } else {
-    incr others [llength [dict get $group_pins $group]]
+    dict set pitches $group 0.1
   }
 }
-set other_pitch [expr {($perimeter - $request_side * $request_pitch) / $others}]
-set start [expr {($width - $request_side * $request_pitch) / 2}]
-
-# edge, offset along it and perimeter position of its end, for a perimeter
-# position
-proc edge_at { position width height } {
-  set turns [expr {floor($position / (2 * ($width + $height)))}]
-  set base [expr {$turns * 2 * ($width + $height)}]
-  set position [expr {$position - $base}]
-  foreach { edge span } [list bottom $width right $height top $width left $height] {
-    if { $position < $span } {
-      set offset [expr {$edge in {bottom right} ? $position : $span - $position}]
-      return [list $edge $offset [expr {$base + $span}]]
-    }
-    set position [expr {$position - $span}]
-    set base [expr {$base + $span}]
-  }
-}
-
-# A stretch that turns a corner is cut in two, and a piece under 10 um goes
-# to the other piece, since the corners take some of its slots.
-set position $start
-foreach group $order {
-  set names [lsort -dictionary [dict get $group_pins $group]]
-  set pitch [expr {[regexp {^(request|status|banks)} $group] ? $request_pitch : $other_pitch}]
-  set group_end [expr {$position + [llength $names] * $pitch}]
-  set pieces {}
-  set from $position
-  while { $from < $group_end - 1e-6 } {
-    set edge_end [lindex [edge_at [expr {$from + 1e-6}] $width $height] 2]
-    set piece_end [expr {min($group_end, $edge_end)}]
-    if { $piece_end - $from >= 10.0 || $from == $position && $piece_end == $group_end } {
-      lappend pieces [list $from $piece_end]
-    }
-    set from $piece_end
-  }
-  set piece_length 0
-  foreach piece $pieces {
-    set piece_length [expr {$piece_length + [lindex $piece 1] - [lindex $piece 0]}]
-  }
-
-  set first 0
-  foreach piece $pieces {
-    lassign $piece from to
-    set count [expr {round([llength $names] * ($to - $from) / $piece_length)}]
-    if { $piece eq [lindex $pieces end] } {
-      set count [expr {[llength $names] - $first}]
-    }
-    lassign [edge_at [expr {$from + 1e-6}] $width $height] edge low
-    set high [lindex [edge_at [expr {$to - 1e-6}] $width $height] 1]
-    if { $low > $high } {
-      lassign [list $high $low] low high
-    }
-    set region [format "%s:%.2f-%.2f" $edge $low $high]
-    puts "pins of $group on $region: $count"
-    set_io_pin_constraint -pin_names [lrange $names $first [expr {$first + $count - 1}]] \
-      -region $region
-    incr first $count
-  }
-  set position $group_end
-}
+place_perimeter_pins $group_pins $order $pitches -min_piece 10.0 -digits 2

@@ -28,7 +28,8 @@ lint-reduced:
 	$(SLANG) -q -f $(RTL_REDUCED) -f dv/models/models.f --top bd_l2
 
 test:
-	SIM_CMD='$(SIM_CMD)' SIM_RANDOM_INIT='$(SIM_RANDOM_INIT)' $(PYTHON) dv/run_tests.py --jobs $(JOBS) --logs $(BUILD)/test $(if $(ONLY),--only $(ONLY))
+	SIM_CMD='$(SIM_CMD)' SIM_RANDOM_INIT='$(SIM_RANDOM_INIT)' SIM_BUILD_ERROR='$(SIM_BUILD_ERROR)' \
+		$(PYTHON) dv/run_tests.py --jobs $(JOBS) --logs $(BUILD)/test $(if $(ONLY),--only $(ONLY))
 
 elab: elab-full elab-reduced
 

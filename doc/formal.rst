@@ -351,9 +351,11 @@ two holds of one line belong to one request, so a line has one holder or
 only the holds of one request and the readers merged on its fill. A victim
 lock or victim record shares its line with no other hold, and an entry never
 holds its request's line and a record or victim on the same line.
-``bd_trk_lock_holders`` keeps the requests and reports each entry whose
-holds break the rule. ``bd_trk_lock_chk`` uses it in simulation with a 32-bit
-request count, and the proof below with a 2-bit count.
+``bd_trk_lock_holders`` keeps the requests, reports each entry whose holds
+break the rule and gives the request locks. ``bd_trk_lock_chk`` uses it in
+simulation with a 32-bit request count, and takes its request locks from it,
+and the proof below uses it with a 2-bit count. The rule is stated only
+there: ``bd_tracker_chk`` no longer has a check of its own on new locks.
 
 Whole tracker
 ~~~~~~~~~~~~~
@@ -514,8 +516,7 @@ and disable themselves while ``rst_n`` is not 1.
      - the ``rac`` unit testbench, and the top-level testbench, which binds
        every unit's checker
    * - ``tracker`` and every top-level test
-     - ``bd_tracker_chk``: a new lock on a line is its only one or a share
-       of the same fill, a woken waiter is the first on the line, and the
+     - ``bd_tracker_chk``: a woken waiter is the first on the line, and the
        pending vector holds exactly the snooped cores that have not answered
      - the ``tracker`` unit testbench and ``dv/tb``
    * - ``tracker`` and every top-level test
@@ -530,6 +531,25 @@ and disable themselves while ``rst_n`` is not 1.
      - ``bd_core_srsp_chk``: each core's SRSP messages leave once, in arrival
        order, against a reference queue
      - the ``io_core_ingress`` unit testbench and ``dv/tb``
+
+The entry ``tracker fault=lock_second_holder`` of ``dv/tests/tests.txt``
+shows that ``a_one_holder`` still fires. ``make test`` copies ``rtl/`` into
+``build/test/faults/``, plants in the copy the one-line fault of that row of
+``dv/mutants/checks.csv``, with which an entry that the bank tells to wait on
+a held line takes the lock instead (``bd_trk_entry``), and runs the
+``tracker`` unit test on it. The entry passes only when that run fails with
+the message of ``a_one_holder`` from ``bd_trk_lock_chk.sv``. A run that
+passes, fails with other messages only, does not build, or a row whose line
+is no longer found in the RTL fails it. ``dv/mutants/run_mutants.py
+--checks`` runs the rows alone. With the fault, ``a_one_holder`` fires at
+cycle 14 of seed 1, and the testbench fails some 2,000 cycles later, when the
+tracker does not drain.
+
+A fault in the lookup that hides a granted lock lets a second entry take the
+line in the same way, but the unit test's own model of the locks stops it at
+its first error, before the second lock reaches the entries. In
+``top_random_mixed``, whose testbench keeps no such model, the same fault is
+caught by ``a_one_holder`` alone and the test's own checks pass.
 
 Not covered
 -----------

@@ -1,5 +1,8 @@
 #!/usr/bin/env python3
-"""Runs the self-checking tests listed in dv/tests/tests.txt in parallel."""
+"""Runs the self-checking tests listed in dv/tests/tests.txt in parallel. An
+entry with fault=ID runs its test on a copy of the RTL with that planted fault
+of dv/mutants/checks.csv, and passes only when the test fails with the message
+of the fault's row (dv/mutants/run_mutants.py)."""
 import argparse
 import concurrent.futures
 import glob
@@ -10,6 +13,8 @@ import sys
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+sys.path.insert(0, os.path.join(ROOT, "dv", "mutants"))
+import run_mutants  # noqa: E402
 
 
 def read_list(path):
@@ -22,7 +27,7 @@ def read_list(path):
             words = line.split()
             test = {"name": words[0], "seeds": [1], "known": False, "defines": [],
                     "plusargs": [], "timeout": 600, "cfiles": [], "randinit": False,
-                    "nocoverage": False}
+                    "nocoverage": False, "fault": ""}
             for word in words[1:]:
                 key, _, value = word.partition("=")
                 if key == "seeds":
@@ -41,13 +46,35 @@ def read_list(path):
                     test["timeout"] = int(value)
                 elif key == "c":
                     test["cfiles"].append(value)
+                elif key == "fault":
+                    test["fault"] = value
                 else:
                     raise SystemExit(f"{path}: unknown field {word}")
             tests.append(test)
     return tests
 
 
+def test_name(test):
+    return test["name"] + (f" fault {test['fault']}" if test["fault"] else "")
+
+
+def run_fault(template, test, seed, log_dir):
+    checks = run_mutants.read_checks()
+    if test["fault"] not in checks:
+        return test, seed, False, f"no fault {test['fault']} in dv/mutants/checks.csv", 0.0
+    row = dict(checks[test["fault"]], test=test["name"])
+    work = os.path.join(log_dir, "faults", f"{test['fault']}.{seed}")
+    start = time.time()
+    _, verdict, log = run_mutants.run_check(row, template, test["timeout"], work, seed)
+    elapsed = time.time() - start
+    if verdict == "caught":
+        return test, seed, True, f"failed with /{row['expect']}/ ({log})", elapsed
+    return test, seed, False, f"{verdict}: the run did not fail with /{row['expect']}/ ({log})", elapsed
+
+
 def run_one(template, test, seed, log_dir):
+    if test["fault"]:
+        return run_fault(template, test, seed, log_dir)
     folder = os.path.join("dv", "tests", test["name"])
     files = os.path.join(folder, "files.f")
     if not os.path.exists(os.path.join(ROOT, files)):
@@ -105,7 +132,7 @@ def main():
         futures = [pool.submit(run_one, template, test, seed, args.logs) for test, seed in jobs]
         for future in concurrent.futures.as_completed(futures):
             test, seed, ok, reason, elapsed = future.result()
-            name = f"{test['name']} seed {seed}"
+            name = f"{test_name(test)} seed {seed}"
             if ok:
                 passed += 1
                 print(f"PASS  {name} {elapsed:.0f}s {reason}", flush=True)

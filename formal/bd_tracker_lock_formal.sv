@@ -263,6 +263,7 @@ module bd_tracker_lock_formal
       .entries(entries),
       .request(request),
       .record(record),
+      .main_hold(),
       .clash(clash),
       .shared(),
       .record_shared()

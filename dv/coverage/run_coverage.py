@@ -55,6 +55,9 @@ def plan(tests):
         if test["nocoverage"]:
             print(f"not in the coverage build: {test['name']} (doc/coverage.rst)")
             continue
+        if test["fault"]:
+            print(f"not in the coverage build: {test['name']} fault {test['fault']}, a planted fault")
+            continue
         folder = os.path.join("dv", "tests", test["name"])
         files = os.path.join(folder, "files.f")
         if not os.path.exists(os.path.join(ROOT, files)):

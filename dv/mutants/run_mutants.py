@@ -1,7 +1,12 @@
 #!/usr/bin/env python3
 """Applies each deliberate test bug of dv/mutants/mutants.csv to a copy of the
 RTL and runs the test named in its row. A mutant is killed when that test
-fails; a build error or a wall-clock time-out is not a kill."""
+fails; a build error or a wall-clock time-out is not a kill.
+
+With --checks it applies the planted faults of dv/mutants/checks.csv instead,
+and each passes only when its test fails with the message of its row, which
+shows that the checker that prints it still fires. dv/run_tests.py runs the
+same checks as entries of the test list."""
 import argparse
 import concurrent.futures
 import csv
@@ -15,6 +20,7 @@ import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.csv")
+CHECKS = os.path.join(ROOT, "dv", "mutants", "checks.csv")
 ENABLED = os.path.join(ROOT, "dv", "mutants", "units_in_ci.txt")
 WAIVED = os.path.join(ROOT, "dv", "mutants", "waived.txt")
 # how the simulator reports a design that does not build (see tools/tools.mk)
@@ -68,8 +74,8 @@ def apply(row, work):
     return copy_rtl
 
 
-def run(row, template, timeout):
-    work = os.path.join(ROOT, "build", "mutants", row["id"])
+def run(row, template, timeout, work=None, seed=1):
+    work = work or os.path.join(ROOT, "build", "mutants", row["id"])
     copy_rtl = apply(row, work)
     if copy_rtl is None:
         return row, "gone", "line not found"
@@ -82,7 +88,8 @@ def run(row, template, timeout):
     cfiles = " ".join(sorted(glob.glob(os.path.join(ROOT, "dv", "tests", test, "*.c"))))
     plusfile = os.path.join(ROOT, "dv", "tests", test, "plusargs")
     plusargs = open(plusfile).read().strip() if os.path.exists(plusfile) else ""
-    command = template.format(top="tb", seed=1, files=files, cfiles=cfiles, defines="", plusargs=plusargs)
+    command = template.format(top="tb", seed=seed, files=files, cfiles=cfiles, defines="",
+                              plusargs=plusargs)
     log = os.path.join(work, "run.log")
     try:
         with open(log, "w") as out:
@@ -98,15 +105,33 @@ def run(row, template, timeout):
     return row, "killed", log
 
 
+def read_checks():
+    with open(CHECKS) as handle:
+        return {row["id"]: row for row in csv.DictReader(handle)}
+
+
+def run_check(row, template, timeout, work=None, seed=1):
+    """Runs a planted fault of checks.csv. It is caught when the test fails
+    and its log holds the row's message; any other failure is a miss."""
+    row, verdict, log = run(row, template, timeout, work, seed)
+    if verdict == "killed":
+        text = open(log, errors="replace").read()
+        verdict = "caught" if re.search(row["expect"], text) else "missed"
+    return row, verdict, log
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--ci", action="store_true", help="only units listed in units_in_ci.txt")
+    parser.add_argument("--checks", action="store_true", help="the planted faults of checks.csv")
     parser.add_argument("--only", default="")
     parser.add_argument("--timeout", type=int, default=600)
     args = parser.parse_args()
     template = os.environ.get("SIM_CMD")
     if not template or not BUILD_ERROR:
         raise SystemExit("SIM_CMD and SIM_BUILD_ERROR must be set (see tools/tools.mk)")
+    if args.checks:
+        return run_checks(args, template)
     with open(TABLE) as handle:
         rows = list(csv.DictReader(handle))
     if args.ci:
@@ -132,6 +157,25 @@ def main():
                 failed += 1
                 print(f"{verdict.upper():8} {label} {detail}")
     print(f"{killed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+def run_checks(args, template):
+    rows = list(read_checks().values())
+    if args.only:
+        wanted = set(args.only.split(","))
+        rows = [row for row in rows if row["id"] in wanted]
+    caught = failed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=os.cpu_count() or 2) as pool:
+        for row, verdict, detail in pool.map(lambda r: run_check(r, template, args.timeout), rows):
+            label = f"{row['id']} {row['unit']} {row['file']}:{row['line']} [{row['test']}]"
+            if verdict == "caught":
+                caught += 1
+                print(f"CAUGHT   {label}")
+            else:
+                failed += 1
+                print(f"{verdict.upper():8} {label} {detail}")
+    print(f"{caught} passed, {failed} failed")
     return 1 if failed else 0
 
 

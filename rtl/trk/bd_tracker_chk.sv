@@ -26,31 +26,6 @@ module bd_tracker_chk
     input logic [NUM_FWD-1:0] fwd_wake_q
 );
 
-  // A hold counts from the grant, snoop, miss or victim decision until the GrantAck or
-  // the victim's eviction. The release record that follows is not counted, because the
-  // bank's victim choice in the unit testbench does not wait for it.
-  function automatic logic holds_addr(input trk_entry_t entry, input line_addr_t addr);
-    holds_addr = (holds_line(entry.state) && entry.addr == addr) ||
-        (holds_victim(entry.vstate, 1'b0) && entry.victim_addr == addr);
-  endfunction
-
-  // readers merged on one fill share its lock, every other hold is exclusive
-  logic [NUM_TRK-1:0] merged_q;
-  trk_idx_t group[NUM_TRK];
-
-  always_ff @(posedge clk) begin
-    for (int e = 0; e < NUM_TRK; e++) begin
-      if (!rst_n || ctl[e].alloc) merged_q[e] <= 1'b0;
-      else if (entries[e].state == TRK_MERGED) merged_q[e] <= 1'b1;
-    end
-  end
-
-  always_comb begin
-    for (int e = 0; e < NUM_TRK; e++) begin
-      group[e] = merged_q[e] ? entries[e].merge_owner : trk_idx_t'(e);
-    end
-  end
-
   // wait order: a stamp per entry at its first wait, lower bank first within a cycle
   longint stamp_q[NUM_TRK];
   longint stamp_count_q;
@@ -74,31 +49,17 @@ module bd_tracker_chk
     stamp_count_q <= count;
   end
 
-  // rivals of a new hold, and waiters ahead of a woken one
-  logic [NUM_TRK-1:0] main_new;
-  logic [NUM_TRK-1:0] victim_new;
+  // waiters ahead of a woken one
   logic [NUM_TRK-1:0] woken;
-  logic [NUM_TRK-1:0] main_alone;
-  logic [NUM_TRK-1:0] victim_alone;
   logic [NUM_TRK-1:0] first_waiter;
   int other_waiters[NUM_TRK];
 
   always_comb begin
     for (int e = 0; e < NUM_TRK; e++) begin
-      main_alone[e] = 1'b1;
-      victim_alone[e] = 1'b1;
-      first_waiter[e] = 1'b1;
+      first_waiter[e]  = 1'b1;
       other_waiters[e] = 0;
-      for (int f = 0; f < NUM_TRK && (main_new[e] || victim_new[e] || woken[e]); f++) begin
-        if (f != e && main_new[e] && holds_addr(
-                entries[f], entries[e].addr
-            ) && !(entries[e].state == TRK_GRANTED && entries[f].state == TRK_GRANTED &&
-                   group[f] == group[e]))
-          main_alone[e] = 1'b0;
-        if (f != e && victim_new[e] && holds_addr(entries[f], entries[e].victim_addr))
-          victim_alone[e] = 1'b0;
-        if (f != e && woken[e] && entries[f].state == TRK_WAIT_LINE &&
-            entries[f].addr == entries[e].addr) begin
+      for (int f = 0; f < NUM_TRK && woken[e]; f++) begin
+        if (f != e && entries[f].state == TRK_WAIT_LINE && entries[f].addr == entries[e].addr) begin
           other_waiters[e]++;
           if (stamp_q[f] < stamp_q[e]) first_waiter[e] = 1'b0;
         end
@@ -179,29 +140,13 @@ module bd_tracker_chk
     assert property (@(posedge clk) disable iff (!rst_n) !srsp_ready[c] |-> srsp_valid[c]);
   end
 
-  // entry invariants
+  // entry invariants; that a line has one lock holder is checked by bd_trk_lock_chk
   for (genvar e = 0; e < NUM_TRK; e++) begin : g_entry
-    logic main_q;
-    logic victim_q;
     logic snoop_start;
     logic victim_start;
     core_vec_t expect_q;
     core_vec_t answered_q;
     core_vec_t answers;
-
-    always_ff @(posedge clk) begin
-      main_q   <= rst_n && holds_line(entries[e].state);
-      victim_q <= rst_n && holds_victim(entries[e].vstate, 1'b0);
-    end
-
-    assign main_new[e]   = holds_line(entries[e].state) && !main_q;
-    assign victim_new[e] = holds_victim(entries[e].vstate, 1'b0) && !victim_q;
-
-    // a new hold on a line is the only one, or a share of the same fill
-    a_lock_main :
-    assert property (@(posedge clk) disable iff (!rst_n) main_new[e] |-> main_alone[e]);
-    a_lock_victim :
-    assert property (@(posedge clk) disable iff (!rst_n) victim_new[e] |-> victim_alone[e]);
 
     // the woken waiter is the one that waited first on the line
     always_comb begin
@@ -314,22 +259,18 @@ module bd_tracker_chk
   end
 
   // how often the properties above met their deepest case
-  longint shared_holds;
   longint ordered_wakes;
   longint snoops_emptied;
   longint served_acks;
 
   always_ff @(posedge clk) begin
-    longint shared;
     longint ordered;
     longint emptied;
     longint early;
-    shared  = 0;
     ordered = 0;
     emptied = 0;
     early   = 0;
     for (int e = 0; e < NUM_TRK; e++) begin
-      if (main_new[e] && merged_q[e]) shared++;
       if (woken[e] && other_waiters[e] > 0) ordered++;
       if ($countones(
               entries[e].snooped
@@ -338,12 +279,10 @@ module bd_tracker_chk
       if (ctl[e].grant_ack && entries[e].state inside {TRK_MISS, TRK_MERGED}) early++;
     end
     if (!rst_n) begin
-      shared_holds   <= 0;
       ordered_wakes  <= 0;
       snoops_emptied <= 0;
       served_acks    <= 0;
     end else begin
-      shared_holds   <= shared_holds + shared;
       ordered_wakes  <= ordered_wakes + ordered;
       snoops_emptied <= snoops_emptied + emptied;
       served_acks    <= served_acks + early;
@@ -352,8 +291,7 @@ module bd_tracker_chk
 
   final
     $display(
-        "tracker checker: %0d shared holds, %0d wakes ahead of other waiters, %0d snoops emptied, %0d GrantAcks before the fill",
-        shared_holds,
+        "tracker checker: %0d wakes ahead of other waiters, %0d snoops emptied, %0d GrantAcks before the fill",
         ordered_wakes,
         snoops_emptied,
         served_acks

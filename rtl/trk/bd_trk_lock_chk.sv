@@ -13,11 +13,11 @@ module bd_trk_lock_chk
     input logic [NUM_TRK-1:0] handoff_bank[NUM_BANKS]
 );
 
-  // holds that clash with another request's, and holds shared by one fill
+  // request locks, holds that clash with another request's, and holds shared by one fill
+  logic [NUM_TRK-1:0] main_hold;
   logic [NUM_TRK-1:0] clash;
   logic [NUM_TRK-1:0] shared;
   logic [NUM_TRK-1:0] record_shared;
-  logic [NUM_TRK-1:0] main_hold;
 
   bd_trk_lock_holders #(
       .SERIAL_W(32)
@@ -29,14 +29,11 @@ module bd_trk_lock_chk
       .entries(entries),
       .request(),
       .record(),
+      .main_hold(main_hold),
       .clash(clash),
       .shared(shared),
       .record_shared(record_shared)
   );
-
-  always_comb begin
-    for (int e = 0; e < NUM_TRK; e++) main_hold[e] = holds_line(entries[e].state);
-  end
 
   // release engines: what a hand-on names, and what is left on a woken waiter's line
   logic [NUM_TRK-1:0] main_done;
@@ -83,6 +80,7 @@ module bd_trk_lock_chk
 
     // the entry, its inputs and its hand-ons one cycle back
     logic checked_q;
+    logic main_hold_q;
     trk_entry_t last_q;
     trk_entry_ctl_t ctl_q;
     logic decided_q;
@@ -91,6 +89,7 @@ module bd_trk_lock_chk
 
     always_ff @(posedge clk) begin
       checked_q <= rst_n;
+      main_hold_q <= main_hold[e];
       last_q <= entries[e];
       ctl_q <= ctl[e];
       decided_q <= decided;
@@ -114,9 +113,9 @@ module bd_trk_lock_chk
 
     // a request's lock begins at the bank's decision or at the fill it merged on
     a_lock_begins :
-    assert property (@(posedge clk) disable iff (!rst_n) checked_q && main_hold[e] && !holds_line(
-        last_q.state
-    ) |-> decided_q || (last_q.state == TRK_MERGED && ctl_q.fill_merged));
+    assert property (@(posedge clk) disable iff (!rst_n)
+        checked_q && main_hold[e] && !main_hold_q |->
+        decided_q || (last_q.state == TRK_MERGED && ctl_q.fill_merged));
     a_lock_line :
     assert property (@(posedge clk) disable iff (!rst_n)
         checked_q && main_hold[e] |-> entries[e].addr == last_q.addr);
@@ -127,9 +126,7 @@ module bd_trk_lock_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         checked_q && record_begins |->
         !last_q.release_main && entries[e].rel_addr == last_q.addr &&
-        (holds_line(
-        last_q.state
-    ) || last_q.state == TRK_MERGED));
+        (main_hold_q || last_q.state == TRK_MERGED));
     a_record_fill_wait :
     assert property (@(posedge clk) disable iff (!rst_n)
         checked_q && entries[e].rel_fill_wait && !record_begins |-> last_q.rel_fill_wait);

@@ -14,6 +14,7 @@ module bd_trk_lock_holders
     // verilator lint_on UNUSEDSIGNAL
     output logic [TRK_W+SERIAL_W-1:0] request[NUM_TRK],
     output logic [TRK_W+SERIAL_W-1:0] record[NUM_TRK],
+    output logic [NUM_TRK-1:0] main_hold,
     output logic [NUM_TRK-1:0] clash,
     output logic [NUM_TRK-1:0] shared,
     output logic [NUM_TRK-1:0] record_shared
@@ -76,8 +77,7 @@ module bd_trk_lock_holders
     end
   end
 
-  // holds that clash with another request's, and holds shared by one fill
-  logic [NUM_TRK-1:0] main_hold;
+  // request locks, holds that clash with another request's, and holds shared by one fill
   logic [NUM_TRK-1:0] victim_lock;
 
   always_comb begin

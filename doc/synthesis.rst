@@ -245,6 +245,20 @@ The bank's pin script is read both after floorplanning
 (``PRE_IO_PLACEMENT_TCL``). The pin scripts of ``bd_core_ingress`` and
 ``bd_tracker`` are read at the same two points.
 
+The pin scripts of ``bd_core_ingress`` and ``bd_tracker`` give their groups,
+the order of the groups round the die and the pitch of the packed groups to
+one procedure, ``place_perimeter_pins`` of ``syn/pnr/pins_perimeter.tcl``.
+It centres the packed groups on the bottom edge, lets the other groups share
+the rest of the perimeter evenly, cuts each group at the corners, shares its
+pins between the pieces by length, and gives each piece to
+``set_io_pin_constraint``. Each script also gives the margin kept free at the
+corners (0 and 5 um), the shortest piece kept (10 and 2 um) and the decimals
+of the regions (2 and 3). Both scripts place their pins as they did before
+the procedure: the 30 lines ``pins of GROUP on REGION: N`` that each prints
+are the same as those of its earlier form, on the floorplan of the
+``bd_core_ingress`` layout below and on a floorplan of the synthesized
+``bd_tracker`` without a layout.
+
 .. list-table:: Pin groups of ``bd_core_ingress``
    :header-rows: 1
 
@@ -567,7 +581,7 @@ commit as in this release (``git diff COMMIT HEAD`` on them is empty).
      - 0
      - 0
      - 178,566
-     - 4bdd24f
+     - 77982cf
    * - ``bd_core_egress``
      - +669.1
      - +24.5
@@ -792,6 +806,16 @@ through the port check, the bank arbiter and the request mux to ``req_out``,
 which meets by 34.9 ps at WC. Without the last change the same layout
 settings gave +10.0 ps on that path (``a233375``). The layout took 18,931
 hold buffers, at a margin of 20 ps.
+
+The figures of ``bd_core_ingress`` in the table are those of
+``make pnr-bd_core_ingress SYNTH_THREADS=2 PNR_THREADS=2`` at 77982cf, the
+first layout with the shared pin procedure. It met setup by 34.9 ps at WC
+and 530.6 ps at BC, and hold by 31.6 ps at WC and 9.3 ps at BC, with no
+negative slack in total, routed all 184,422 signal nets with no router DRC
+violation, and took 8.5 minutes from synthesis to the sign-off report. Every
+figure is the same as that of the layout at 4bdd24f, whose pin script placed
+the pins in the same regions. ``make equiv-routed-bd_core_ingress`` found its
+routed netlist equal to the RTL.
 
 The ``bd_rac`` layout took 4,580 hold buffers after the clock tree and 2,174
 after global routing. Its worst setup path at WC runs from port to port,

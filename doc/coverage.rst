@@ -12,7 +12,8 @@ figures meet the target below and every cover point is hit.
 The coverage build keeps the concurrent assertions of the bound checkers on,
 so every run also checks them under Verilator. A test marked ``nocoverage``
 in ``tests.txt`` is left out of the coverage build. No test is marked at
-present.
+present. An entry that runs a test on a planted fault (``fault=``) is left
+out too.
 
 Measured code
 -------------
@@ -120,6 +121,8 @@ The target fails when any of the following holds:
   history written from one of them
 * a source under ``rtl/`` or ``dv/`` changed while the models were built and
   run, since a model can then mix old and new files
+* an exclusion does not land on the line its label and pattern name, or a
+  rule by file leaves out a file of the design (`Exclusions`_)
 * a cover point was never hit and is not listed under `Points not hit`_
 * a listed point is not declared, or was hit
 
@@ -157,26 +160,46 @@ from a single assignment per cycle.
 Exclusions
 ----------
 
-Exclusions are ``coverage_off`` lines in ``dv/coverage/coverage.vlt``, each
-under a comment that gives its reason, so Verilator places no point there.
-Only code that cannot be reached by design may be excluded, such as a
-defensive arm that the checkers prove unreachable. Code that is merely hard to
-reach is left counted, and needs a test.
+An excluded line gets no point from Verilator. Only code that cannot be
+reached by design may be excluded, such as a defensive arm that the checkers
+prove unreachable. Code that is merely hard to reach is left counted, and
+needs a test.
+
+Each excluded line is a row of ``dv/coverage/exclusions.csv``: the file, a
+label, a pattern and the reason. The line carries the label in a comment at
+its end (``// coverage: event default``), so the exclusion follows the line
+when the lines above it change. ``run_coverage.py`` finds the line by its
+label, checks that the code on it matches the pattern, and writes its number
+as a ``coverage_off`` line into its copy of ``dv/coverage/coverage.vlt``,
+``build/coverage/coverage.vlt``, which the models are built with.
+``coverage.vlt`` itself keeps only the rules by file, which leave out
+``dv/`` and the checkers.
 
 .. list-table::
    :header-rows: 1
 
    * - Source
+     - Label, and pattern of the line
      - Excluded
      - Reason
    * - ``rtl/trk/bd_trk_entry.sv``
-     - line 146, the ``default`` arm of the event case
+     - ``event default``, ``^default\s*:``
+     - the ``default`` arm of the event case
      - ``bd_tracker`` sets ``evt_hit`` only for the eight event kinds that
        have arms here
 
-An exclusion names a line number, so it must be moved when the lines above it
-change. The annotated source shows whether the excluded line still holds the
-arm.
+``make coverage`` fails before it builds anything when a label is on no
+line of its file or on several, when the code on the labelled line does not
+match the pattern, when a label in ``rtl/`` has no row, when
+``coverage.vlt`` names a line, or when a rule by file of ``coverage.vlt``
+matches a file of the design (``rtl/bd_l2.f`` or ``rtl/bd_l2_reduced.f``).
+``python3 dv/coverage/run_coverage.py --exclusions-only`` makes these checks
+alone and prints each excluded line.
+
+The exclusion used to name line 146, the line of the arm when it was
+written. Lines added above it later moved the arm to line 169, and line 146
+became ``d.release_victim = 1'b1`` of the ``EVT_EVICT_DONE`` arm, which was
+left out of the figures below in its place.
 
 Note that the runs from a random initial state can reach such an arm before
 reset, as they reach the ``default`` arm of ``bd_bank_decode``, and an arm

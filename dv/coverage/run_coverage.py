@@ -1,7 +1,10 @@
 #!/usr/bin/env python3
 import argparse
+import csv
+import fnmatch
 import glob
 import os
+import re
 import shlex
 import shutil
 import subprocess
@@ -13,6 +16,10 @@ sys.path.insert(0, os.path.join(ROOT, "dv"))
 from run_tests import read_list  # noqa: E402
 
 CONFIG = os.path.join("dv", "coverage", "coverage.vlt")
+EXCLUSIONS = os.path.join("dv", "coverage", "exclusions.csv")
+DESIGN_LISTS = (os.path.join("rtl", "bd_l2.f"), os.path.join("rtl", "bd_l2_reduced.f"))
+# the label of an excluded line, at its end: "// coverage: LABEL"
+LABEL = re.compile(r"//\s*coverage:\s*(\S.*?)\s*$")
 CHECK_PAST = os.path.join("dv", "coverage", "check_past.py")
 BUILD_PREFIXES = ("+define+", "+incdir+", "+libext+")
 VERILATOR_FLAGS = ["--cc", "--exe", "--main", "--timing", "--assert",
@@ -46,6 +53,80 @@ def source_size(lines):
         elif not words[0].startswith(("-", "+")):
             size += os.path.getsize(os.path.join(ROOT, words[0]))
     return size
+
+
+def list_sources(path):
+    sources = []
+    with open(path) as handle:
+        words = [word for line in handle for word in line.split("//", 1)[0].split()]
+    for index, word in enumerate(words):
+        if word in ("-f", "-F"):
+            sources += list_sources(words[index + 1])
+        elif not word.startswith(("-", "+")) and (index == 0 or words[index - 1] not in ("-f", "-F")):
+            sources.append(os.path.normpath(word))
+    return sources
+
+
+def resolve_exclusions():
+    """Finds the line of each exclusion of exclusions.csv by its label, and
+    checks that the code on it matches the exclusion's pattern, that no label
+    in rtl/ lacks an exclusion, and that no file rule of coverage.vlt names a
+    file of the design. Returns the coverage_off lines and the errors."""
+    rules, errors, named = [], [], set()
+    with open(EXCLUSIONS) as handle:
+        rows = list(csv.DictReader(handle))
+    for row in rows:
+        path, label = row["file"], row["label"]
+        named.add((path, label))
+        if not os.path.exists(path):
+            errors.append(f"{EXCLUSIONS}: {path} does not exist")
+            continue
+        with open(path) as handle:
+            text = handle.read().splitlines()
+        hits = [number for number, line in enumerate(text, 1)
+                if (match := LABEL.search(line)) and match.group(1) == label]
+        if len(hits) != 1:
+            errors.append(f"{EXCLUSIONS}: the label '{label}' is on {len(hits)} lines of {path}, "
+                          "not on one")
+            continue
+        code = text[hits[0] - 1].split("//", 1)[0].strip()
+        if not re.search(row["pattern"], code):
+            errors.append(f"{EXCLUSIONS}: {path}:{hits[0]}, labelled '{label}', holds '{code}', "
+                          f"which does not match /{row['pattern']}/")
+            continue
+        print(f"excluded {path}:{hits[0]} ({label}): {code}")
+        rules.append(f'coverage_off -file "*{path}" -lines {hits[0]}')
+    for base, _, names in os.walk("rtl"):
+        for name in sorted(names):
+            path = os.path.join(base, name)
+            with open(path, errors="replace") as handle:
+                for number, line in enumerate(handle, 1):
+                    match = LABEL.search(line)
+                    if match and (path, match.group(1)) not in named:
+                        errors.append(f"{path}:{number}: the label '{match.group(1)}' is in no "
+                                      f"exclusion of {EXCLUSIONS}")
+    design = sorted({source for path in DESIGN_LISTS for source in list_sources(path)})
+    with open(CONFIG) as handle:
+        for number, line in enumerate(handle, 1):
+            words = shlex.split(line.split("//", 1)[0])
+            if not words or words[0] != "coverage_off":
+                continue
+            if "-lines" in words or "-file" not in words:
+                errors.append(f"{CONFIG}:{number}: a line exclusion belongs in {EXCLUSIONS}")
+                continue
+            pattern = words[words.index("-file") + 1]
+            caught = [source for source in design if fnmatch.fnmatch(source, pattern)]
+            if caught:
+                errors.append(f"{CONFIG}:{number}: \"{pattern}\" leaves out design files: "
+                              + " ".join(caught[:5]))
+    return rules, errors
+
+
+def write_config(path, rules):
+    with open(CONFIG) as handle:
+        text = handle.read()
+    with open(path, "w") as handle:
+        handle.write(text + f"\n// from {EXCLUSIONS}\n" + "".join(rule + "\n" for rule in rules))
 
 
 def plan(tests):
@@ -86,7 +167,7 @@ def plan(tests):
     return list(groups.values()), runs
 
 
-def write_makefile(path, out, groups, runs, verilator):
+def write_makefile(path, out, groups, runs, verilator, config):
     lines = [".DEFAULT_GOAL := all", ""]
     targets = []
 
@@ -95,7 +176,7 @@ def write_makefile(path, out, groups, runs, verilator):
         os.makedirs(os.path.join(folder, "runs"), exist_ok=True)
         with open(os.path.join(folder, "build.f"), "w") as handle:
             handle.write("\n".join(group["build"]) + "\n")
-        command = [verilator] + VERILATOR_FLAGS + [CONFIG,
+        command = [verilator] + VERILATOR_FLAGS + [config,
             "-Mdir", os.path.join(folder, "obj"), "-f", os.path.join(folder, "build.f")]
         command += group["cfiles"]
         check = [sys.executable, CHECK_PAST, os.path.join(folder, "obj")]
@@ -186,9 +267,21 @@ def main():
     parser.add_argument("--verilator", default="verilator")
     parser.add_argument("--verilator-coverage", default="verilator_coverage")
     parser.add_argument("--make", default=os.environ.get("MAKE", "make"))
+    parser.add_argument("--exclusions-only", action="store_true",
+                        help="only find and check the exclusions")
     args = parser.parse_args()
     os.chdir(ROOT)
     start = time.time()
+
+    # an exclusion that has lost its line must not leave out another one
+    rules, errors = resolve_exclusions()
+    for error in errors:
+        print("ERROR " + error)
+    if errors or args.exclusions_only:
+        stale = os.path.join(args.out, "merged.dat")
+        if errors and os.path.exists(stale):
+            os.remove(stale)
+        return 1 if errors else 0
 
     for tool in (args.verilator, args.verilator_coverage, args.make, "timeout"):
         if not shutil.which(tool):
@@ -205,8 +298,10 @@ def main():
     merged = os.path.join(args.out, "merged.dat")
     if os.path.exists(merged):
         os.remove(merged)
+    config = os.path.join(args.out, "coverage.vlt")
+    write_config(config, rules)
     makefile = os.path.join(args.out, "runs.mk")
-    write_makefile(makefile, args.out, groups, runs, args.verilator)
+    write_makefile(makefile, args.out, groups, runs, args.verilator, config)
 
     # results of an earlier call must not stand in for a build or run that fails now
     stale = [group["binary"] for group in groups]

@@ -166,7 +166,7 @@ module bd_trk_entry
             d.timer = RETRY_DELAY;
           end
         end
-        default: ;
+        default: ;  // coverage: event default
       endcase
     end
 

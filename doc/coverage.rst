@@ -199,7 +199,7 @@ alone and prints each excluded line.
 The exclusion used to name line 146, the line of the arm when it was
 written. Lines added above it later moved the arm to line 169, and line 146
 became ``d.release_victim = 1'b1`` of the ``EVT_EVICT_DONE`` arm, which was
-left out of the figures below in its place.
+left out in its place until the exclusion took its label.
 
 Note that the runs from a random initial state can reach such an arm before
 reset, as they reach the ``default`` arm of ``bd_bank_decode``, and an arm
@@ -665,9 +665,10 @@ and the second 24 times.
 Results
 -------
 
-The figures below were measured by ``make coverage`` as ``bash .ci/run``
-runs it, beside the other CI steps on one machine, on the RTL of this
-release.
+The figures below were measured by ``make coverage COVERAGE_JOBS=2`` on the
+RTL of this release, with the exclusion found by its label. The figures
+before, with the exclusion on line 146, were 2,591 of 2,600 lines and 9,404
+of 9,632 branches.
 
 .. list-table::
    :header-rows: 1
@@ -675,9 +676,9 @@ release.
    * - Figure
      - Measured
    * - lines (``lcov --summary``)
-     - 99.7% (2,591 of 2,600)
+     - 99.7% (2,592 of 2,600)
    * - branches (``lcov --summary``)
-     - 97.6% (9,404 of 9,632)
+     - 97.7% (9,406 of 9,632)
    * - cover points reached (test plan and checkers)
      - 73 of 73
 
@@ -688,6 +689,8 @@ several points as a branch, once for each instance of its module.
 ``build/coverage/annotate/`` shows each line and point.
 
 Most of the time goes into the C++ compile of the top-level model, which
-runs beside the other CI steps. In the CI run above the coverage step ended
-about 30 minutes after the start, 10 minutes after the other steps.
-``COVERAGE_JOBS`` can be raised where more cores are free.
+in CI runs beside the other steps. In the last CI run the coverage step
+ended about 30 minutes after the start, 10 minutes after the other steps.
+The run of the figures above took 47 minutes with two jobs, beside layouts
+and proofs of other work on the machine. ``COVERAGE_JOBS`` can be raised
+where more cores are free.

@@ -812,7 +812,7 @@ The figures of ``bd_core_ingress`` in the table are those of
 first layout with the shared pin procedure. It met setup by 34.9 ps at WC
 and 530.6 ps at BC, and hold by 31.6 ps at WC and 9.3 ps at BC, with no
 negative slack in total, routed all 184,422 signal nets with no router DRC
-violation, and took 8.5 minutes from synthesis to the sign-off report. Every
+violation, and took about 9 minutes from synthesis to the sign-off report. Every
 figure is the same as that of the layout at 4bdd24f, whose pin script placed
 the pins in the same regions. ``make equiv-routed-bd_core_ingress`` found its
 routed netlist equal to the RTL.

@@ -20,14 +20,18 @@ module bd_trk_lock_entry_formal
 
   always_ff @(posedge clk) started_q <= 1'b1;
 
-  // Ingress allocates only an idle entry. The response check takes a GrantAck only
+  // Ingress allocates only an idle entry, or one whose GrantAck is taken in the same
+  // cycle, and then for another line. The response check takes a GrantAck only
   // with the release record and victim lock handed on (bd_trk_srsp proof). The RAC
   // fills a missing entry only once its victim is out, and the bank never tells a
   // completion pass to wait. A release engine hands on only a record or victim lock
   // that is there, and never a record waiting for its fill (bd_trk_lock_release proof).
   always_comb begin
     if (!started_q) assume (!rst_n);
-    if (ctl.alloc) assume (entry.state == TRK_IDLE);
+    if (ctl.alloc)
+      assume (entry.state == TRK_IDLE ||
+              (ctl.grant_ack && entry.state inside {TRK_GRANTED, TRK_MISS, TRK_MERGED} &&
+               ctl.alloc_addr != entry.addr));
     if (ctl.grant_ack) assume (!entry.release_main && !entry.release_victim);
     if (ctl.grant_ack && entry.state != TRK_GRANTED) assume (entry.vstate == VIC_NONE);
     if (ctl.evt_hit && ctl.evt.kind == EVT_FILL_DONE && entry.state == TRK_MISS)
@@ -121,6 +125,7 @@ module bd_trk_lock_entry_formal
       cover (record_begins && last_q.state == TRK_MERGED);
       cover (victim_record_begins && entry.state == TRK_MISS);
       cover (main_begins && last_q.state == TRK_MERGED);
+      cover (record_begins && entry.state == TRK_QUEUED && entry.rel_fill_wait);
     end
   end
 

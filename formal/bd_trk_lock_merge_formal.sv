@@ -95,7 +95,8 @@ module bd_trk_lock_merge_formal
   end
 
   // Contracts of the parts around the two entries. Ingress allocates only an idle
-  // entry, and holds a request whose entry's record still holds its line. A GrantAck
+  // entry or one whose GrantAck is taken in the same cycle, and holds a request whose
+  // entry's record still holds its line, or will from the next cycle. A GrantAck
   // is taken only with the record and the victim lock handed on, and the RAC fills
   // only a miss it was sent, once, after the victim is out, and keeps at most the last
   // miss and the one before. A release engine hands
@@ -107,11 +108,17 @@ module bd_trk_lock_merge_formal
   always_comb begin
     if (!started_q) assume (!rst_n);
     if (owner_ctl.alloc) begin
-      assume (owner.state == TRK_IDLE);
+      assume (owner.state == TRK_IDLE ||
+              (owner_ctl.grant_ack &&
+               owner.state inside {TRK_GRANTED, TRK_MISS, TRK_MERGED} &&
+               owner_ctl.alloc_addr != owner.addr));
       assume (!(owner.release_main && owner.rel_addr == owner_ctl.alloc_addr));
     end
     if (reader_ctl.alloc) begin
-      assume (reader.state == TRK_IDLE);
+      assume (reader.state == TRK_IDLE ||
+              (reader_ctl.grant_ack &&
+               reader.state inside {TRK_GRANTED, TRK_MISS, TRK_MERGED} &&
+               reader_ctl.alloc_addr != reader.addr));
       assume (!(reader.release_main && reader.rel_addr == reader_ctl.alloc_addr));
     end
     if (owner_ctl.grant_ack)

@@ -23,7 +23,8 @@ module bd_trk_pending_formal
   // What the snoop queue and the response check guarantee: a snoop leaves only for a
   // core that still has one to send, and a response counts only for a core whose
   // snoop has left and that has not answered yet. The completion pass is picked only
-  // once every answer is in. A request arrives only at an idle entry. A GrantAck
+  // once every answer is in. A request arrives only at an idle entry, or at one whose
+  // GrantAck is taken in the same cycle. A GrantAck
   // reaches a missing or merged entry only once the RAC has served it, which is
   // after its victim is out, and only with the victim lock handed on.
   always_comb begin
@@ -32,7 +33,9 @@ module bd_trk_pending_formal
     assume ((ctl.snp_count & ~(entry.pending & ~entry.unsent)) == '0);
     if (ctl.done_load)
       assume (entry.vstate == VIC_EVICT || (entry.state == TRK_SNOOP && entry.pending == '0));
-    if (ctl.alloc) assume (entry.state == TRK_IDLE);
+    if (ctl.alloc)
+      assume (entry.state == TRK_IDLE ||
+              (ctl.grant_ack && entry.state inside {TRK_GRANTED, TRK_MISS, TRK_MERGED}));
     if (ctl.grant_ack && entry.state != TRK_GRANTED)
       assume (entry.vstate == VIC_NONE && !entry.release_victim);
     if (ctl.evt_hit && ctl.evt.kind == EVT_FILL_DONE)

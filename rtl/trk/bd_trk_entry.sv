@@ -10,6 +10,7 @@ module bd_trk_entry
 
   trk_entry_t q;
   trk_entry_t d;
+  trk_entry_t next;
   // verilator lint_off UNUSEDSIGNAL
   // the whole event is selected for the entry and only some of its fields apply
   bank_evt_t evt;
@@ -41,23 +42,6 @@ module bd_trk_entry
     if (q.state == TRK_WAIT_RETRY && q.timer == '0) d.state = TRK_REPLAY;
     if (q.vstate == VIC_RETRY && q.timer == '0) d.vstate = VIC_EVICT;
     if (q.vstate == VIC_SNOOP && q.pending == '0) d.vstate = VIC_EVICT;
-
-    // new request; the release record and the victim lock of the last one stay
-    if (ctl.alloc) begin
-      d = '0;
-      d.release_main = q.release_main;
-      d.rel_addr = q.rel_addr;
-      d.rel_way = q.rel_way;
-      d.rel_fill_wait = q.rel_fill_wait;
-      d.rel_fill_rac = q.rel_fill_rac;
-      d.release_victim = q.release_victim;
-      d.victim_addr = q.victim_addr;
-      d.victim_way = q.victim_way;
-      d.state = TRK_QUEUED;
-      d.op = ctl.alloc_op;
-      d.addr = ctl.alloc_addr;
-      d.bank = addr_bank(ctl.alloc_addr);
-    end
 
     // bank decisions
     if (ctl.evt_hit) begin
@@ -219,9 +203,30 @@ module bd_trk_entry
     end
   end
 
+  // New request. The release record and the victim lock stay, and so does the
+  // record that a GrantAck taken in the same cycle has just loaded.
+  always_comb begin
+    next = d;
+    if (ctl.alloc) begin
+      next = '0;
+      next.release_main = d.release_main;
+      next.rel_addr = d.rel_addr;
+      next.rel_way = d.rel_way;
+      next.rel_fill_wait = d.rel_fill_wait;
+      next.rel_fill_rac = d.rel_fill_rac;
+      next.release_victim = d.release_victim;
+      next.victim_addr = d.victim_addr;
+      next.victim_way = d.victim_way;
+      next.state = TRK_QUEUED;
+      next.op = ctl.alloc_op;
+      next.addr = ctl.alloc_addr;
+      next.bank = addr_bank(ctl.alloc_addr);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) q <= '0;
-    else q <= d;
+    else q <= next;
   end
 
   assign entry = q;

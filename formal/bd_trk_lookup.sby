@@ -6,7 +6,7 @@ cover
 prove: mode prove
 
 cover: mode cover
-cover: depth 2
+cover: depth 5
 
 [engines]
 prove: abc pdr

@@ -3,22 +3,59 @@ module bd_trk_lookup_formal
   import bd_trk_pkg::*;
 (
     input logic clk,
+    input logic rst_n,
     input trk_entry_t entries[NUM_TRK],
     input logic [NUM_RAC-1:0] rac_filling,
-    input logic valid,
-    input line_addr_t addr
+    input logic issue,
+    input line_addr_t p0_addr,
+    input logic hold
 );
 
   bd_lookup_if lookup ();
 
-  assign lookup.valid = valid;
-  assign lookup.addr  = addr;
-
   bd_trk_lookup u_lookup (
+      .clk(clk),
+      .rst_n(rst_n),
       .entries(entries),
       .rac_filling(rac_filling),
       .lookup(lookup.trk)
   );
+
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk) started_q <= 1'b1;
+
+  always_comb if (!started_q) assume (!rst_n);
+
+  // the bank's P1 register, which the lookup keeps a copy of: a pass issued at P0
+  // loads it, and one that is not held moves on to P2
+  logic p1_valid;
+  line_addr_t p1_addr;
+  logic advance;
+
+  assign advance = p1_valid && !hold;
+  assign lookup.p1_load = issue;
+  assign lookup.p1_next_addr = p0_addr;
+  assign lookup.p1_next_valid = issue || (p1_valid && !advance);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) p1_valid <= 1'b0;
+    else if (issue) p1_valid <= 1'b1;
+    else if (advance) p1_valid <= 1'b0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) p1_addr <= p0_addr;
+  end
+
+  // The answers are checked for the copy's line and any contents of the entries,
+  // and the copy against P1, which together give the answers for the pass in P1.
+  // Checked against P1 directly, the proof did not finish within 14 minutes.
+  logic valid;
+  line_addr_t addr;
+
+  assign valid = u_lookup.valid_q;
+  assign addr  = u_lookup.addr_q;
 
   // reference: every hold on the line, by request, release record or victim
   logic [NUM_TRK-1:0] holds;
@@ -46,35 +83,45 @@ module bd_trk_lookup_formal
   end
 
   always_ff @(posedge clk) begin
-    // a hold is never missed, and the owner named is a holder, else a reservation
-    assert (lookup.trk_hit == (valid && (holds != '0 || reserved != '0)));
-    if (valid && holds != '0) assert (holds[lookup.trk_owner]);
-    if (valid && holds == '0 && reserved != '0) assert (reserved[lookup.trk_owner]);
+    if (started_q && rst_n) begin
+      // the copy follows P1
+      assert (valid == p1_valid);
+      if (p1_valid) assert (addr == p1_addr);
 
-    // the remote phase and the merge are those of the owner
-    assert (lookup.trk_remote == (valid && missing != '0));
-    if (lookup.trk_remote) begin
-      assert (missing[lookup.trk_owner]);
-      assert (lookup.trk_mergeable == (owner.op == REQ_RDS && owner.msg_type == MSG_GETS));
-    end
-    if (lookup.trk_mergeable) assert (lookup.trk_remote);
+      // a hold is never missed, and the owner named is a holder, else a reservation
+      assert (lookup.trk_hit == (valid && (holds != '0 || reserved != '0)));
+      if (valid && holds != '0) assert (holds[lookup.trk_owner]);
+      if (valid && holds == '0 && reserved != '0) assert (reserved[lookup.trk_owner]);
 
-    // every way that a hold keeps in the looked-up set is out of victim choice
-    for (int e = 0; e < NUM_TRK; e++) begin
-      if (holds_line(entries[e].state) && same_set(entries[e].addr, addr))
-        assert (lookup.trk_locked_ways[entries[e].way]);
-      if (entries[e].release_main && !entries[e].rel_fill_wait && same_set(
-              entries[e].rel_addr, addr
-          ))
-        assert (lookup.trk_locked_ways[entries[e].rel_way]);
-      if (entries[e].vstate != VIC_NONE && same_set(entries[e].victim_addr, addr))
-        assert (lookup.trk_locked_ways[entries[e].victim_way]);
+      // the remote phase and the merge are those of the owner
+      assert (lookup.trk_remote == (valid && missing != '0));
+      if (lookup.trk_remote) begin
+        assert (missing[lookup.trk_owner]);
+        assert (lookup.trk_mergeable == (owner.op == REQ_RDS && owner.msg_type == MSG_GETS));
+      end
+      if (lookup.trk_mergeable) assert (lookup.trk_remote);
+
+      // every way that a hold keeps in the looked-up set is out of victim choice
+      for (int e = 0; e < NUM_TRK; e++) begin
+        if (valid && holds_line(entries[e].state) && same_set(entries[e].addr, addr))
+          assert (lookup.trk_locked_ways[entries[e].way]);
+        if (valid && entries[e].release_main && !entries[e].rel_fill_wait && same_set(
+                entries[e].rel_addr, addr
+            ))
+          assert (lookup.trk_locked_ways[entries[e].rel_way]);
+        if (valid && entries[e].vstate != VIC_NONE && same_set(entries[e].victim_addr, addr))
+          assert (lookup.trk_locked_ways[entries[e].victim_way]);
+      end
     end
   end
 
+  // a lookup of a pass held in P1, answered from the copy kept while P0 moved on
   always_ff @(posedge clk) begin
-    cover (valid && lookup.trk_mergeable && lookup.trk_owner == trk_idx_t'(37));
-    cover (valid && $countones(holds) == 3 && holds[lookup.trk_owner] && lookup.trk_owner != 0);
+    if (started_q && rst_n) begin
+      cover (valid && lookup.trk_mergeable && lookup.trk_owner == trk_idx_t'(37));
+      cover (valid && $countones(holds) == 3 && holds[lookup.trk_owner] && lookup.trk_owner != 0);
+      cover (valid && $past(p1_valid && hold) && lookup.trk_hit && $past(p0_addr) != addr);
+    end
   end
 
 endmodule

@@ -9,14 +9,16 @@ module bd_trk_pass
     input trk_entry_t entries[NUM_TRK],
     // verilator lint_on UNUSEDSIGNAL
     output logic [NUM_BANKS-1:0] replay_valid,
-    output pass_t replay_pass[NUM_BANKS],
+    output pass_ctl_t replay_pass[NUM_BANKS],
     input logic [NUM_BANKS-1:0] replay_ready,
     output logic [NUM_BANKS-1:0] done_valid,
-    output pass_t done_pass[NUM_BANKS],
+    output pass_ctl_t done_pass[NUM_BANKS],
     input logic [NUM_BANKS-1:0] done_ready,
-    output logic ram_ren,
-    output trk_idx_t ram_raddr,
-    input line_t ram_rdata,
+    output logic data_read,
+    output trk_idx_t data_entry,
+    output logic data_load,
+    output bank_t data_bank,
+    output logic data_used,
     output logic [NUM_TRK-1:0] replay_load,
     output logic [NUM_TRK-1:0] done_load,
     output logic [NUM_TRK-1:0] done_sent
@@ -33,7 +35,7 @@ module bd_trk_pass
     logic gnt_valid;
     logic load;
     logic valid_q;
-    pass_t pass_q;
+    pass_ctl_t pass_q;
 
     always_comb begin
       for (int e = 0; e < NUM_TRK; e++) begin
@@ -78,16 +80,17 @@ module bd_trk_pass
     assign replay_pass[b]  = pass_q;
   end
 
-  // completions: one buffer read a cycle feeds the slot of the entry's bank
+  // completions: one buffer read a cycle feeds the slot of the entry's bank, and
+  // the buffer loads the line into that bank's data register with the slot
   logic [NUM_TRK-1:0] done_want;
   logic [NUM_TRK-1:0] done_gnt;
   trk_idx_t done_idx;
   logic done_pick;
   logic load_valid_q;
   bank_t load_bank_q;
-  pass_t load_pass_q;
+  pass_ctl_t load_pass_q;
   logic [NUM_BANKS-1:0] slot_valid_q;
-  pass_t slot_q[NUM_BANKS];
+  pass_ctl_t slot_q[NUM_BANKS];
   logic [NUM_BANKS-1:0] slot_free;
 
   always_comb begin
@@ -114,9 +117,9 @@ module bd_trk_pass
       .gnt_valid(done_pick)
   );
 
-  assign ram_ren   = done_pick;
-  assign ram_raddr = done_idx;
-  assign done_load = done_gnt;
+  assign data_read  = done_pick;
+  assign data_entry = done_idx;
+  assign done_load  = done_gnt;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -151,7 +154,6 @@ module bd_trk_pass
       end else if (load_valid_q && load_bank_q == bank_t'(b)) begin
         slot_valid_q[b] <= 1'b1;
         slot_q[b] <= load_pass_q;
-        slot_q[b].data <= load_pass_q.has_data ? ram_rdata : '0;
       end else if (done_ready[b]) begin
         slot_valid_q[b] <= 1'b0;
       end
@@ -162,6 +164,10 @@ module bd_trk_pass
     assign done_valid[b] = slot_valid_q[b];
     assign done_pass[b] = slot_q[b];
   end
+
+  assign data_load = load_valid_q;
+  assign data_bank = load_bank_q;
+  assign data_used = load_pass_q.has_data;
 
   always_comb begin
     replay_load = '0;

@@ -10,3 +10,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/bd_snp_if.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/bd_fab_rx_if.sv"
 // the tracker takes its GrantAck early from rac_served, which the RAC already drives
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/bd_wake_if.sv" -match "*rac_served*"
+// the tracker keeps its own copy of P1, and the other lookups match the address alone
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/bd_lookup_if.sv" -match "*'valid'*"

@@ -7,10 +7,11 @@ module bd_tracker
     bd_trk_alloc_if.trk alloc,
     bd_lookup_if.trk lookup[NUM_BANKS],
     bd_evt_if.listen evt[NUM_BANKS],
-    bd_pass_if.src done[NUM_BANKS],
-    bd_pass_if.src replay[NUM_BANKS],
+    bd_pass_ctl_if.src done[NUM_BANKS],
+    bd_pass_ctl_if.src replay[NUM_BANKS],
     bd_snp_if.src snp[NUM_CORES],
-    bd_srsp_if.dst srsp[NUM_CORES],
+    bd_srsp_ctl_if.dst srsp[NUM_CORES],
+    bd_snp_data_if.trk snp_data,
     bd_wake_if.trk wake,
     bd_err_if.src err
 );
@@ -52,34 +53,34 @@ module bd_tracker
   logic [HISTORY-1:0] retire_valid_q;
   line_addr_t retire_addr_q[HISTORY];
 
+  // registered RAC status
+  logic [NUM_RAC-1:0] filling_q;
+  logic [NUM_TRK-1:0] served_q;
+  logic [NUM_TRK-1:0] served_clear;
+
   // snoops and responses
   logic [NUM_CORES-1:0] snp_valid;
-  snoop_t snp_data[NUM_CORES];
+  snoop_t snp_out[NUM_CORES];
   logic [NUM_CORES-1:0] snp_ready;
   core_vec_t snp_load[NUM_TRK];
   logic [NUM_CORES-1:0] snp_slot_valid;
   trk_idx_t snp_slot_entry[NUM_CORES];
   logic [NUM_CORES-1:0] srsp_valid;
-  srsp_line_t srsp_data[NUM_CORES];
+  srsp_ctl_t srsp_data[NUM_CORES];
   logic [NUM_CORES-1:0] srsp_ready;
   core_vec_t snp_count[NUM_TRK];
   logic [NUM_TRK-1:0] grant_ack;
-
-  // snoop data buffer
-  logic ram_wen;
-  trk_idx_t ram_waddr;
-  line_t ram_wdata;
-  logic ram_poison;
-  logic ram_ren;
-  trk_idx_t ram_raddr;
-  line_t ram_rdata;
+  logic data_write;
+  trk_idx_t data_entry;
+  core_t data_core;
+  logic data_poison;
 
   // passes
   logic [NUM_BANKS-1:0] replay_valid;
-  pass_t replay_data[NUM_BANKS];
+  pass_ctl_t replay_data[NUM_BANKS];
   logic [NUM_BANKS-1:0] replay_ready;
   logic [NUM_BANKS-1:0] done_valid;
-  pass_t done_data[NUM_BANKS];
+  pass_ctl_t done_data[NUM_BANKS];
   logic [NUM_BANKS-1:0] done_ready;
   logic [NUM_TRK-1:0] replay_load;
   logic [NUM_TRK-1:0] done_load;
@@ -97,15 +98,17 @@ module bd_tracker
     assign done_ready[b] = done[b].ready;
 
     bd_trk_lookup u_lookup (
+        .clk(clk),
+        .rst_n(rst_n),
         .entries(entries),
-        .rac_filling(wake.rac_filling),
+        .rac_filling(filling_q),
         .lookup(lookup[b])
     );
   end
 
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_core_io
     assign snp[c].valid = snp_valid[c];
-    assign snp[c].snp = snp_data[c];
+    assign snp[c].snp = snp_out[c];
     assign snp_ready[c] = snp[c].ready;
     assign srsp_valid[c] = srsp[c].valid;
     assign srsp_data[c] = srsp[c].srsp;
@@ -184,8 +187,8 @@ module bd_tracker
       ctl[e].done_sent = done_sent[e];
       ctl[e].snp_load = snp_load[e];
       ctl[e].snp_count = snp_count[e];
-      ctl[e].data_write = ram_wen && ram_waddr == trk_idx_t'(e);
-      ctl[e].data_poison = ram_poison;
+      ctl[e].data_write = data_write && data_entry == trk_idx_t'(e);
+      ctl[e].data_poison = data_poison;
     end
 
     bd_trk_entry u_entry (
@@ -195,12 +198,15 @@ module bd_tracker
         .entry(entries[e])
     );
 
-    assign alloc.busy[e] = entries[e].state != TRK_IDLE;
-    assign alloc.rel_main[e] = entries[e].release_main;
-    assign alloc.rel_addr[e] = entries[e].rel_addr;
+    // An entry whose GrantAck is taken is shown as it will be in the next cycle, so
+    // that a request on its ID can be checked in this one.
+    assign alloc.busy[e] = (entries[e].state != TRK_IDLE) && !grant_ack[e];
+    assign alloc.rel_main[e] = entries[e].release_main || grant_ack[e];
+    assign alloc.rel_addr[e] = grant_ack[e] ? entries[e].addr : entries[e].rel_addr;
     // the RAC answers from its line buffer while the fill pass may still be in the bank
-    assign alloc.await_ack[e] = (entries[e].state == TRK_GRANTED) ||
-        ((entries[e].state inside {TRK_MISS, TRK_MERGED}) && wake.rac_served[e]);
+    assign alloc.await_ack[e] = ((entries[e].state == TRK_GRANTED) ||
+                                 ((entries[e].state inside {TRK_MISS, TRK_MERGED}) &&
+                                  served_q[e])) && !grant_ack[e];
   end
 
   // release engines and late waiters, one per bank
@@ -333,13 +339,34 @@ module bd_tracker
 
   assign wake.fwd_wake = fwd_wake_q;
 
+  // The RAC's fill and served status are taken one cycle late. The served copy is
+  // cleared by the same events as the RAC's own, so that a new request never sees
+  // the previous one served.
+  always_comb begin
+    served_clear = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (evt_valid[b] && (evt_data[b].kind inside {EVT_MISS, EVT_MERGE}))
+        served_clear[evt_data[b].trk] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      filling_q <= '0;
+      served_q  <= '0;
+    end else begin
+      filling_q <= wake.rac_filling;
+      served_q  <= wake.rac_served & ~served_clear;
+    end
+  end
+
   // snoops, responses, passes
   bd_trk_snoop u_snoop (
       .clk(clk),
       .rst_n(rst_n),
       .entries(entries),
       .snp_valid(snp_valid),
-      .snp(snp_data),
+      .snp(snp_out),
       .snp_ready(snp_ready),
       .snp_load(snp_load),
       .slot_valid(snp_slot_valid),
@@ -356,28 +383,19 @@ module bd_tracker
       .slot_valid(snp_slot_valid),
       .slot_entry(snp_slot_entry),
       .snp_count(snp_count),
-      .served(wake.rac_served),
+      .served(served_q),
       .grant_ack(grant_ack),
-      .ram_wen(ram_wen),
-      .ram_waddr(ram_waddr),
-      .ram_wdata(ram_wdata),
-      .ram_poison(ram_poison),
+      .data_write(data_write),
+      .data_entry(data_entry),
+      .data_core(data_core),
+      .data_poison(data_poison),
       .err_valid(err.valid),
       .err_rec(err.rec)
   );
 
-  bd_ram_1r1w #(
-      .DEPTH(NUM_TRK),
-      .WIDTH(LINE_W)
-  ) u_snoop_data (
-      .clk  (clk),
-      .ren  (ram_ren),
-      .raddr(ram_raddr),
-      .rdata(ram_rdata),
-      .wen  (ram_wen),
-      .waddr(ram_waddr),
-      .wdata(ram_wdata)
-  );
+  assign snp_data.wr_valid = data_write;
+  assign snp_data.wr_entry = data_entry;
+  assign snp_data.wr_core  = data_core;
 
   bd_trk_pass u_pass (
       .clk(clk),
@@ -389,9 +407,11 @@ module bd_tracker
       .done_valid(done_valid),
       .done_pass(done_data),
       .done_ready(done_ready),
-      .ram_ren(ram_ren),
-      .ram_raddr(ram_raddr),
-      .ram_rdata(ram_rdata),
+      .data_read(snp_data.rd_valid),
+      .data_entry(snp_data.rd_entry),
+      .data_load(snp_data.load_valid),
+      .data_bank(snp_data.load_bank),
+      .data_used(snp_data.load_data),
       .replay_load(replay_load),
       .done_load(done_load),
       .done_sent(done_sent)

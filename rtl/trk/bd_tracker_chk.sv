@@ -7,17 +7,20 @@ module bd_tracker_chk
     input trk_entry_t entries[NUM_TRK],
     input trk_entry_ctl_t ctl[NUM_TRK],
     input logic [NUM_BANKS-1:0] replay_valid,
-    input pass_t replay_data[NUM_BANKS],
+    input pass_ctl_t replay_data[NUM_BANKS],
     input logic [NUM_BANKS-1:0] replay_ready,
     input logic [NUM_BANKS-1:0] done_valid,
-    input pass_t done_data[NUM_BANKS],
+    input pass_ctl_t done_data[NUM_BANKS],
     input logic [NUM_BANKS-1:0] done_ready,
     input logic [NUM_CORES-1:0] snp_valid,
     input snoop_t snp_data[NUM_CORES],
     input logic [NUM_CORES-1:0] snp_ready,
     input logic [NUM_CORES-1:0] srsp_valid,
-    input srsp_line_t srsp_data[NUM_CORES],
+    input srsp_ctl_t srsp_data[NUM_CORES],
     input logic [NUM_CORES-1:0] srsp_ready,
+    input logic data_write,
+    input trk_idx_t data_entry,
+    input core_t data_core,
     input logic [NUM_BANKS-1:0] evt_valid,
     input bank_evt_t evt_data[NUM_BANKS],
     input logic [NUM_SLOTS-1:0] insert[NUM_BANKS],
@@ -108,10 +111,10 @@ module bd_tracker_chk
 
   // pass and snoop handshakes, each compared with a copy taken at the previous edge
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
-    pass_t replay_prev;
-    pass_t done_prev;
-    logic  replay_stall;
-    logic  done_stall;
+    pass_ctl_t replay_prev;
+    pass_ctl_t done_prev;
+    logic replay_stall;
+    logic done_stall;
 
     always_ff @(posedge clk) begin
       replay_prev <= replay_data[b];
@@ -160,6 +163,12 @@ module bd_tracker_chk
     ) == bank_t'(b));
   end
 
+  // A response is checked from the tracker's intake register, which takes it at the
+  // handshake and lets it go in a cycle in which it is ready again.
+  logic [NUM_CORES-1:0] intake_q;
+  srsp_ctl_t intake_msg_q[NUM_CORES];
+  logic [NUM_CORES-1:0] intake_leave;
+
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
     snoop_t snoop_prev;
     logic   snoop_stall;
@@ -169,6 +178,19 @@ module bd_tracker_chk
       snoop_stall <= rst_n && snp_valid[c] && !snp_ready[c];
     end
 
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        intake_q[c] <= 1'b0;
+      end else if (srsp_valid[c] && srsp_ready[c]) begin
+        intake_q[c] <= 1'b1;
+        intake_msg_q[c] <= srsp_data[c];
+      end else if (srsp_ready[c]) begin
+        intake_q[c] <= 1'b0;
+      end
+    end
+
+    assign intake_leave[c] = intake_q[c] && srsp_ready[c];
+
     a_snp_hold :
     assert property (@(posedge clk) disable iff (!rst_n)
         snoop_stall |-> snp_valid[c] && snp_data[c] == snoop_prev);
@@ -176,8 +198,15 @@ module bd_tracker_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         snp_valid[c] |-> snp_data[c].core == core_t'(c) && !snp_data[c].tag[SNP_TAG_FWD_BIT]);
     a_srsp_ready :
-    assert property (@(posedge clk) disable iff (!rst_n) !srsp_ready[c] |-> srsp_valid[c]);
+    assert property (@(posedge clk) disable iff (!rst_n) !srsp_ready[c] |-> intake_q[c]);
   end
+
+  // the snoop data buffer writes a line only for a response with data that counts
+  a_data_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      data_write |->
+      ctl[data_entry].snp_count[data_core] && intake_leave[data_core] &&
+      intake_msg_q[data_core].op == SRSP_SNPACKDATA);
 
   // entry invariants
   for (genvar e = 0; e < NUM_TRK; e++) begin : g_entry
@@ -221,11 +250,12 @@ module bd_tracker_chk
 
     always_comb begin
       for (int c = 0; c < NUM_CORES; c++) begin
-        answers[c] = srsp_valid[c] && srsp_ready[c] && expect_q[c] && !answered_q[c] &&
-            (srsp_data[c].op inside {SRSP_SNPACK, SRSP_SNPACKDATA}) &&
-            !srsp_data[c].tag[SNP_TAG_FWD_BIT] && srsp_data[c].tag[TRK_W-1:0] == trk_idx_t'(e) &&
-            srsp_data[c].addr == snoop_addr(entries[e].snp_victim, entries[e].victim_addr,
-                                            entries[e].addr);
+        answers[c] = intake_leave[c] && expect_q[c] && !answered_q[c] &&
+            (intake_msg_q[c].op inside {SRSP_SNPACK, SRSP_SNPACKDATA}) &&
+            !intake_msg_q[c].tag[SNP_TAG_FWD_BIT] &&
+            intake_msg_q[c].tag[TRK_W-1:0] == trk_idx_t'(e) &&
+            intake_msg_q[c].addr == snoop_addr(entries[e].snp_victim, entries[e].victim_addr,
+                                               entries[e].addr);
       end
     end
 
@@ -248,9 +278,12 @@ module bd_tracker_chk
     a_count_answers :
     assert property (@(posedge clk) disable iff (!rst_n) ctl[e].snp_count == answers);
 
+    // a request may take an entry in the cycle its GrantAck is taken
     a_alloc_idle :
     assert property (@(posedge clk) disable iff (!rst_n)
-        ctl[e].alloc |-> entries[e].state == TRK_IDLE);
+        ctl[e].alloc |->
+        entries[e].state == TRK_IDLE ||
+        (ctl[e].grant_ack && entries[e].state inside {TRK_GRANTED, TRK_MISS, TRK_MERGED}));
     a_unsent_pending :
     assert property (@(posedge clk) disable iff (!rst_n)
         (entries[e].unsent & ~entries[e].pending) == '0);
@@ -373,11 +406,14 @@ bind bd_tracker bd_tracker_chk u_chk (
     .done_data(done_data),
     .done_ready(done_ready),
     .snp_valid(snp_valid),
-    .snp_data(snp_data),
+    .snp_data(snp_out),
     .snp_ready(snp_ready),
     .srsp_valid(srsp_valid),
     .srsp_data(srsp_data),
     .srsp_ready(srsp_ready),
+    .data_write(data_write),
+    .data_entry(data_entry),
+    .data_core(data_core),
     .evt_valid(evt_valid),
     .evt_data(evt_data),
     .insert(insert),

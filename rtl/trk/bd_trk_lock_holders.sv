@@ -21,7 +21,8 @@ module bd_trk_lock_holders
 
   // The request a hold belongs to: an entry and its count of requests, or for a merged
   // reader the owner's request. A release record keeps the request of the hold it took
-  // over. A count that wraps lets holds 2**SERIAL_W requests of one entry apart pass
+  // over, which is the one before if the entry took a request in the record's first
+  // cycle. A count that wraps lets holds 2**SERIAL_W requests of one entry apart pass
   // for one request.
   typedef logic [SERIAL_W-1:0] serial_t;
   typedef logic [TRK_W+SERIAL_W-1:0] request_t;
@@ -29,6 +30,8 @@ module bd_trk_lock_holders
   logic [NUM_TRK-1:0] allocated;
   serial_t serial_q[NUM_TRK];
   request_t request_q[NUM_TRK];
+  request_t previous_q[NUM_TRK];
+  logic [NUM_TRK-1:0] allocated_q;
   request_t record_q[NUM_TRK];
   logic [NUM_TRK-1:0] record_seen_q;
   logic [NUM_TRK-1:0] merged_seen_q;
@@ -40,7 +43,8 @@ module bd_trk_lock_holders
     end
     for (int e = 0; e < NUM_TRK; e++) begin
       record[e] = record_q[e];
-      if (entries[e].release_main && !record_seen_q[e]) record[e] = request_q[e];
+      if (entries[e].release_main && !record_seen_q[e])
+        record[e] = allocated_q[e] ? previous_q[e] : request_q[e];
     end
     for (int e = 0; e < NUM_TRK; e++) begin
       trk_idx_t owner;
@@ -60,6 +64,8 @@ module bd_trk_lock_holders
       if (!rst_n) begin
         serial_q[e] <= '0;
         request_q[e] <= '0;
+        previous_q[e] <= '0;
+        allocated_q[e] <= 1'b0;
         record_q[e] <= '0;
         record_seen_q[e] <= 1'b0;
         merged_seen_q[e] <= 1'b0;
@@ -68,6 +74,8 @@ module bd_trk_lock_holders
         record_seen_q[e] <= entries[e].release_main;
         request_q[e] <= request[e];
         merged_seen_q[e] <= entries[e].state == TRK_MERGED;
+        allocated_q[e] <= allocated[e];
+        previous_q[e] <= request[e];
         if (allocated[e]) begin
           serial_q[e]  <= serial_q[e] + 1'b1;
           request_q[e] <= {trk_idx_t'(e), serial_q[e] + 1'b1};

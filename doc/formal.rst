@@ -128,16 +128,18 @@ Properties
      - pass
      - 56 s
 
-   * - ``bd_trk_lookup``, full size (64 entries)
-     - Every hold on the looked-up line (a request's lock, a release record
-       or a victim lock) makes the lookup hit and name a holder as the
+   * - ``bd_trk_lookup``, full size (64 entries), with a model of the
+       bank's P1 register
+     - The lookup's copy of P1 holds the bank's P1 valid, and its line while
+       a pass is in P1. Every hold on that line (a request's lock, a release
+       record or a victim lock) makes the lookup hit and name a holder as the
        owner, else a reserved entry. Every way that a hold keeps in the set
        is out of victim choice. The line is remote, and mergeable, exactly
        when its owner waits for the home without data.
      - abc pdr
      - unbounded
      - pass
-     - 38 s
+     - 51 s
    * - ``bd_trk_age`` with ``bd_trk_oldest``, 4 slots, 2 banks
      - The age matrix orders every pair of inserted slots as they were
        inserted, the lower bank first within a cycle. Exactly one waiter is
@@ -154,20 +156,21 @@ Properties
      - abc pdr
      - unbounded
      - pass
-     - 3 s
+     - 1 s
    * - ``bd_trk_entry`` lock fields, full size
      - A request's lock begins only at the bank's grant, snoop or miss for a
        queued or completion pass, or at the fill of the entry it merged on,
        and keeps the request's line. A release record begins only when the
        entry has none, on the request's line, in the cycle the request's lock
-       ends or the merged request is acknowledged. It waits for a fill only
-       from its start and stops waiting only at that fill. A victim lock
-       begins only at the miss that chose it, and its record at the eviction.
-       Records end only when a release engine hands them on.
+       ends or the merged request is acknowledged, also when a new request
+       takes the entry in that cycle. It waits for a fill only from its start
+       and stops waiting only at that fill. A victim lock begins only at the
+       miss that chose it, and its record at the eviction. Records end only
+       when a release engine hands them on.
      - abc pdr
      - unbounded
      - pass
-     - 32 s
+     - 25 s
    * - ``bd_trk_release``, full size (64 entries), one bank
      - A hand-on names a record or victim lock of the engine's bank that was
        held in the cycle before and is still held, and never a record that
@@ -186,7 +189,7 @@ Properties
      - abc bmc3
      - bounded, depth 20
      - pass
-     - 51 s
+     - 20 s
    * - ``bd_tracker`` whole, 2 cores of 2 IDs (4 entries), 16-bit line
        addresses, four lines in two banks
      - Every hold on a line (request lock, release record, victim lock,
@@ -207,23 +210,25 @@ Properties
      - pass
      - 15 s, 61 s
    * - ``bd_trk_srsp``, full size (64 entries, 8 cores)
-     - A snoop response that is taken clears exactly its own core's bit in
-       the entry it names, when the interface rules let it count, and
-       nothing else does. Its data goes to that entry's buffer. A GrantAck
-       that is taken frees exactly its own entry, and only once that entry
-       is granted, or served by the RAC, with no release record or victim
-       lock left. A GrantAck for such an entry that is still handing on its
-       last locks waits. A response that does not count is reported in the
-       next cycle.
+     - Each core's intake register holds the message taken at the core's
+       last handshake until the port is ready again, and the message is
+       checked in that cycle. A snoop response clears exactly its own core's
+       bit in the entry it names, when the interface rules let it count, and
+       nothing else does. Its data are written to that entry's line, from
+       its own core. A GrantAck frees exactly its own entry, and only once
+       that entry is granted, or served by the RAC, with no release record
+       or victim lock left. A GrantAck for such an entry that is still
+       handing on its last locks waits. A response that does not count is
+       reported in the next cycle.
      - smtbmc yices
      - unbounded, k-induction with k = 2
      - pass
-     - 257 s
+     - 59 s
 
 Times are the wall-clock times that ``make formal`` printed on the project
 machine, partly while it was loaded. The cover tasks take 1 s to 6 s each,
 except 11 s for ``bd_fwd_window``, 10 s for ``bd_rac``, 22 s for ``bd_wbb``,
-24 s for ``bd_trk_srsp``, 68 s for ``bd_tracker_lock`` and 72 s for
+12 s for ``bd_trk_srsp``, 68 s for ``bd_tracker_lock`` and 72 s for
 ``bd_trk_lock_release``. Run one task at
 a time, the whole target took up to 8 minutes on the loaded machine.
 
@@ -269,7 +274,12 @@ the same run fails at step 3 with two live entries on one line.
 ``bd_trk_lookup`` is proved for any contents of the 64 entries, under the lock
 rule for the remote answers only: an entry that waits for the home holds its
 line alone. It is one step of the rule that a line has one lock holder (see
-`One lock holder`_).
+`One lock holder`_). The bank's P1 register is modelled as the bank keeps it:
+an issue loads it, and a pass that is not held leaves. Issue and hold are
+free, also in reset. The answers are checked for the copy's line, and the
+copy against the model, which together give the answers for the pass in P1.
+Checked against the model directly, ``abc pdr`` did not finish within 14
+minutes.
 
 ``bd_trk_age`` is proved under the rule of the tracker's event decode: a bank
 inserts at most one slot a cycle, two banks never insert the same slot, and
@@ -280,7 +290,8 @@ after reset.
 snoop leaves only for a core that has one to send, a response counts only
 for a core whose snoop has left and that has not answered, the completion
 pass is picked only with the vector empty, a request arrives only at an
-idle entry, ``EVT_FILL_DONE`` comes only to a missing entry whose victim
+idle entry or at one whose GrantAck is taken in the same cycle,
+``EVT_FILL_DONE`` comes only to a missing entry whose victim
 is out, and a GrantAck reaches a missing or merged entry only once its victim
 is out and the victim lock handed on (the RAC serves the line only then). The
 ``bd_trk_srsp`` proof shows the second contract, and the tracker checker the
@@ -288,7 +299,8 @@ others in simulation.
 
 The lock fields of ``bd_trk_entry`` (``bd_trk_lock_entry``) are proved with
 every control input free except for these contracts: ingress allocates only an
-idle entry, a GrantAck is taken only once the entry's record and victim lock
+idle entry, or one whose GrantAck is taken in the same cycle and then for
+another line, a GrantAck is taken only once the entry's record and victim lock
 are handed on (``bd_trk_srsp`` proof), the RAC fills a missing entry or its
 merged readers only once the victim is out, the bank never tells a
 completion pass to wait, and a release engine hands on only a record or

@@ -46,11 +46,18 @@ module bd_trk_release
   // stage A: pick one released lock of this bank
   logic fwd_final;
   logic went_remote;
+  logic event_line;
   logic [TOKENS-1:0] tokens;
   logic [TOKENS-1:0] token_gnt;
-  logic [$clog2(TOKENS)-1:0] token_idx;
-  logic token_valid;
-  line_addr_t token_addr;
+  logic [NUM_TRK-1:0] b_main_token;
+  logic [NUM_TRK-1:0] b_victim_token;
+
+  // stage S: the picked lock's line
+  logic [TOKENS-1:0] pick_q;
+  logic pick_main;
+  logic pick_victim;
+  trk_idx_t pick_index;
+  line_addr_t pick_addr;
 
   // stage B: hand the line on
   logic b_valid_q;
@@ -60,39 +67,57 @@ module bd_trk_release
   logic b_victim_q;
   trk_idx_t b_index_q;
 
-  assign fwd_final   = evt_valid && (evt.kind == EVT_FWD_RESULT) && is_fwd_final(evt.fwd_result);
+  assign fwd_final = evt_valid && (evt.kind == EVT_FWD_RESULT) && is_fwd_final(evt.fwd_result);
 
   // a line that goes to the home turns remote, and a forward must not wait on it any longer
   assign went_remote = evt_valid && (evt.kind == EVT_MISS);
 
+  // a finished forward or a miss takes stage S ahead of the pick, at most one a cycle
+  assign event_line = fwd_final || went_remote;
+
+  assign b_main_token = b_main_q ? (NUM_TRK'(1) << b_index_q) : '0;
+  assign b_victim_token = b_victim_q ? (NUM_TRK'(1) << b_index_q) : '0;
+
+  // a lock in stage S or B is not offered again
   always_comb begin
     for (int e = 0; e < NUM_TRK; e++) begin
       tokens[e] = entries[e].release_main && !entries[e].rel_fill_wait &&
-          (addr_bank(entries[e].rel_addr) == THIS_BANK) &&
-          !(b_valid_q && b_main_q && b_index_q == trk_idx_t'(e));
+          (addr_bank(entries[e].rel_addr) == THIS_BANK) && !pick_q[e] && !b_main_token[e];
       tokens[NUM_TRK+e] = entries[e].release_victim && (entries[e].bank == THIS_BANK) &&
-          !(b_valid_q && b_victim_q && b_index_q == trk_idx_t'(e));
+          !pick_q[NUM_TRK+e] && !b_victim_token[e];
     end
   end
 
-  // a finished forward or a miss goes first; it comes at most once a cycle and needs no storage
   bd_rr_arb #(
       .N(TOKENS)
   ) u_token_arb (
       .clk(clk),
       .rst_n(rst_n),
       .req(tokens),
-      .advance(!fwd_final && !went_remote),
+      .advance(!event_line),
       .gnt(token_gnt),
-      .gnt_idx(token_idx),
-      .gnt_valid(token_valid)
+      // verilator lint_off PINCONNECTEMPTY
+      // the one-hot grant is registered whole
+      .gnt_idx(),
+      .gnt_valid()
+      // verilator lint_on PINCONNECTEMPTY
   );
 
+  // the pick waits in its register while an event takes stage S
+  always_ff @(posedge clk) begin
+    if (!rst_n) pick_q <= '0;
+    else if (!event_line) pick_q <= token_gnt;
+  end
+
   always_comb begin
-    token_addr = '0;
+    pick_main   = pick_q[NUM_TRK-1:0] != '0;
+    pick_victim = pick_q[TOKENS-1:NUM_TRK] != '0;
+    pick_index  = '0;
+    pick_addr   = '0;
     for (int e = 0; e < NUM_TRK; e++) begin
-      if (token_gnt[e]) token_addr = token_addr | entries[e].rel_addr;
-      if (token_gnt[NUM_TRK+e]) token_addr = token_addr | entries[e].victim_addr;
+      if (pick_q[e] || pick_q[NUM_TRK+e]) pick_index = pick_index | trk_idx_t'(e);
+      if (pick_q[e]) pick_addr = pick_addr | entries[e].rel_addr;
+      if (pick_q[NUM_TRK+e]) pick_addr = pick_addr | entries[e].victim_addr;
     end
   end
 
@@ -105,12 +130,12 @@ module bd_trk_release
       b_victim_q <= 1'b0;
       b_index_q  <= '0;
     end else begin
-      b_valid_q  <= fwd_final || went_remote || token_valid;
+      b_valid_q  <= event_line || pick_main || pick_victim;
       b_remote_q <= went_remote;
-      b_addr_q   <= (fwd_final || went_remote) ? evt.addr : token_addr;
-      b_main_q   <= !fwd_final && !went_remote && token_valid && (int'(token_idx) < NUM_TRK);
-      b_victim_q <= !fwd_final && !went_remote && token_valid && (int'(token_idx) >= NUM_TRK);
-      b_index_q  <= trk_idx_t'(token_idx);
+      b_addr_q   <= event_line ? evt.addr : pick_addr;
+      b_main_q   <= !event_line && pick_main;
+      b_victim_q <= !event_line && pick_victim;
+      b_index_q  <= pick_index;
     end
   end
 

@@ -99,8 +99,9 @@ module bd_trk_lock_release_formal
   // the lock fields of every entry one cycle back
   logic [NUM_TRK-1:0] record_q;
   logic [NUM_TRK-1:0] fill_wait_q;
-  bank_t record_bank_q[NUM_TRK];
+  line_addr_t record_addr_q[NUM_TRK];
   logic [NUM_TRK-1:0] victim_q;
+  line_addr_t victim_addr_q[NUM_TRK];
   bank_t victim_bank_q[NUM_TRK];
   logic [NUM_TRK-1:0] main_done_q;
   logic [NUM_TRK-1:0] victim_done_q;
@@ -109,8 +110,9 @@ module bd_trk_lock_release_formal
     for (int e = 0; e < NUM_TRK; e++) begin
       record_q[e] <= rst_n && entries[e].release_main;
       fill_wait_q[e] <= entries[e].rel_fill_wait;
-      record_bank_q[e] <= addr_bank(entries[e].rel_addr);
+      record_addr_q[e] <= entries[e].rel_addr;
       victim_q[e] <= rst_n && entries[e].release_victim;
+      victim_addr_q[e] <= entries[e].victim_addr;
       victim_bank_q[e] <= entries[e].bank;
     end
     main_done_q   <= main_done;
@@ -120,21 +122,26 @@ module bd_trk_lock_release_formal
   // What the entries keep (bd_trk_lock_entry proof): a record waits for its fill only
   // from its start, keeps its line while it lives and is cleared only when handed on,
   // which for a line of this bank only this engine does. A victim is either locked or
-  // in its record, and the entry's bank does not change while the record lives. Reset
-  // clears every record.
+  // in its record, and the record keeps its line and the entry's bank while it lives.
+  // A victim lies in its entry's bank (tracker checker). Reset clears every record.
   always_comb begin
     if (!started_q) assume (!rst_n);
     for (int e = 0; e < NUM_TRK; e++) begin
       if (entries[e].rel_fill_wait) assume (entries[e].release_main);
       if (entries[e].vstate != VIC_NONE) assume (!entries[e].release_victim);
+      if (holds_victim(entries[e].vstate, entries[e].release_victim))
+        assume (addr_bank(entries[e].victim_addr) == entries[e].bank);
       if (record_q[e] && entries[e].release_main) begin
         assume (!(entries[e].rel_fill_wait && !fill_wait_q[e]));
-        assume (addr_bank(entries[e].rel_addr) == record_bank_q[e]);
+        assume (entries[e].rel_addr == record_addr_q[e]);
       end
-      if (record_q[e] && record_bank_q[e] == BANK) begin
+      if (record_q[e] && addr_bank(record_addr_q[e]) == BANK) begin
         assume (entries[e].release_main == !main_done_q[e]);
       end
-      if (victim_q[e] && entries[e].release_victim) assume (entries[e].bank == victim_bank_q[e]);
+      if (victim_q[e] && entries[e].release_victim) begin
+        assume (entries[e].victim_addr == victim_addr_q[e]);
+        assume (entries[e].bank == victim_bank_q[e]);
+      end
       if (victim_q[e] && victim_bank_q[e] == BANK) begin
         assume (entries[e].release_victim == !victim_done_q[e]);
       end
@@ -159,13 +166,87 @@ module bd_trk_lock_release_formal
     end
   end
 
+  // a hand-on that leaves its line with no lock, reservation or waiter
+  logic hand_on;
+  line_addr_t hand_on_addr;
+  logic [NUM_TRK-1:0] held;
+  logic [NUM_TRK-1:0] queued;
+  logic [NUM_FWD-1:0] fwd_busy;
+  logic line_free;
+
+  always_comb begin
+    hand_on = (main_done | victim_done) != '0;
+    hand_on_addr = '0;
+    for (int e = 0; e < NUM_TRK; e++) begin
+      if (main_done[e]) hand_on_addr = hand_on_addr | entries[e].rel_addr;
+      if (victim_done[e]) hand_on_addr = hand_on_addr | entries[e].victim_addr;
+    end
+    for (int e = 0; e < NUM_TRK; e++) begin
+      held[e] = (holds_line(entries[e].state) && entries[e].addr == hand_on_addr) ||
+          (entries[e].release_main && entries[e].rel_addr == hand_on_addr && !main_done[e]) ||
+          (entries[e].vstate != VIC_NONE && entries[e].victim_addr == hand_on_addr) ||
+          (entries[e].release_victim && entries[e].victim_addr == hand_on_addr && !victim_done[e]);
+      queued[e] = (entries[e].reserved || entries[e].state == TRK_WAIT_LINE) &&
+          entries[e].addr == hand_on_addr;
+    end
+    for (int f = 0; f < NUM_FWD; f++) fwd_busy[f] = fwd_waiting[f] && fwd_addr[f] == hand_on_addr;
+    line_free = hand_on && held == '0 && queued == '0 && fwd_busy == '0;
+  end
+
+  // waits on a line, and the events that take stage S
+  logic arrival;
+  logic taken;
+  logic fwd_final;
+  logic event_line;
+  logic event_line_q;
+  line_addr_t event_addr_q;
+
+  assign arrival = evt_valid && (((evt.kind == EVT_WAIT) && !is_wbb_wait(
+      evt.trk, evt.owner, evt.owner_is_fwd
+  )) || ((evt.kind == EVT_FWD_RESULT) && (evt.fwd_result == FWDR_WAIT)));
+  assign taken = arrival && arrival_take;
+  assign fwd_final = evt_valid && (evt.kind == EVT_FWD_RESULT) && is_fwd_final(evt.fwd_result);
+  assign event_line = fwd_final || (evt_valid && (evt.kind == EVT_MISS));
+
+  // lines left free by the hand-ons of the last two cycles, until stage B names the line
+  // again or a wait on it is taken
+  logic [1:0] free_q;
+  line_addr_t free_addr_q[2];
+  logic late;
+  logic late_two;
+
+  always_ff @(posedge clk) begin
+    event_line_q <= rst_n && event_line;
+    event_addr_q <= evt.addr;
+    free_q[0] <= rst_n && line_free && !(taken && evt.addr == hand_on_addr);
+    free_addr_q[0] <= hand_on_addr;
+    free_q[1] <= rst_n && free_q[0] && !(taken && evt.addr == free_addr_q[0]) &&
+        !(hand_on && hand_on_addr == free_addr_q[0]) &&
+        !(event_line_q && event_addr_q == free_addr_q[0]);
+    free_addr_q[1] <= free_addr_q[0];
+  end
+
+  assign late_two = free_q[1] && free_addr_q[1] == evt.addr;
+  assign late = arrival && !(event_line_q && event_addr_q == evt.addr) &&
+      ((line_free && hand_on_addr == evt.addr) || (free_q[0] && free_addr_q[0] == evt.addr) ||
+       late_two);
+
+  // a pick that an event held in stage S two cycles back
+  logic held_q;
+  logic held_two_q;
+
+  always_ff @(posedge clk) begin
+    held_q <= rst_n && u_release.pick_q != '0 && event_line;
+    held_two_q <= rst_n && held_q;
+  end
+
   always_comb begin
     if (started_q && rst_n) begin
       // a hand-on names one live lock of this bank, never a record waiting for its fill
       assert ($countones(main_done | victim_done) <= 1);
       for (int e = 0; e < NUM_TRK; e++) begin
         if (main_done[e]) begin
-          assert (record_q[e] && !fill_wait_q[e] && record_bank_q[e] == BANK);
+          assert (record_q[e] && !fill_wait_q[e] && addr_bank(record_addr_q[e]) == BANK);
           assert (entries[e].release_main && !entries[e].rel_fill_wait && addr_bank(
               entries[e].rel_addr
           ) == BANK);
@@ -175,6 +256,39 @@ module bd_trk_lock_release_formal
           assert (entries[e].release_victim && entries[e].bank == BANK);
         end
       end
+
+      // the hand-on names the lock's own line
+      for (int e = 0; e < NUM_TRK; e++) begin
+        if (main_done[e]) assert (line == entries[e].rel_addr[LINE_ADDR_W-1:BANK_W]);
+        if (victim_done[e]) assert (line == entries[e].victim_addr[LINE_ADDR_W-1:BANK_W]);
+      end
+
+      // stage S holds at most one live lock of this bank, which stage B does not hold
+      assert ($countones(u_release.pick_q) <= 1);
+      for (int e = 0; e < NUM_TRK; e++) begin
+        if (u_release.pick_q[e]) begin
+          assert (entries[e].release_main && !entries[e].rel_fill_wait && addr_bank(
+              entries[e].rel_addr
+          ) == BANK);
+          assert (!(u_release.b_main_q && u_release.b_index_q == trk_idx_t'(e)));
+        end
+        if (u_release.pick_q[NUM_TRK+e]) begin
+          assert (entries[e].release_victim && entries[e].bank == BANK);
+          assert (!(u_release.b_victim_q && u_release.b_index_q == trk_idx_t'(e)));
+        end
+      end
+
+      // stage B holds the whole line of the lock it names
+      if (u_release.b_main_q || u_release.b_victim_q) begin
+        assert (u_release.b_valid_q && !u_release.b_remote_q);
+        assert (!(u_release.b_main_q && u_release.b_victim_q));
+      end
+      if (u_release.b_main_q) assert (u_release.b_addr_q == entries[u_release.b_index_q].rel_addr);
+      if (u_release.b_victim_q)
+        assert (u_release.b_addr_q == entries[u_release.b_index_q].victim_addr);
+
+      // a wait decided from a lookup that saw the lock up to its hand-on is taken
+      if (late) assert (arrival_take);
 
       // a waiter is woken on its own line once no lock or reservation is left there
       if (handoff != '0) begin
@@ -190,6 +304,8 @@ module bd_trk_lock_release_formal
     if (started_q && rst_n) begin
       cover (handoff != '0 && main_done != '0);
       cover (handoff != '0 && victim_done != '0);
+      cover (hand_on && held_two_q);
+      cover (late_two && !(free_q[0] && free_addr_q[0] == evt.addr) && arrival_take);
     end
   end
 

@@ -497,15 +497,17 @@ two cycles after it is picked, one more than before, because selecting a
 line out of 128 and comparing it with every entry did not fit one cycle
 across the tracker's layout. A picked lock counts as released only in stage
 B, so it keeps the line held in every lookup until then, and it is not
-offered again while it is in stage S or B. A wait decided from a lookup that
-saw the lock before stage B is caught by the engine's record of recent
-releases, which covers the extra cycle. An engine names
-only lines of its own bank, so each line that an entry keeps (its request's
-line, its release record's line and its victim's line) is compared once, with
-the line of the engine of that line's bank, and the four engines share these
-compares. The tracker checker asserts that a forward result or ``EVT_MISS`` of
-a bank names a line of that bank, and that a held victim lies in its entry's
-bank.
+offered again while it is in stage S or B. A wait that the bank decides from
+a lookup in the cycle of stage B or in the cycle before arrives one or two
+cycles after stage B, and is taken from the engine's record of recent
+releases, which must therefore keep at least the last two. Stage S does not
+widen this window, because every lookup shows the lock until stage B. An
+engine names only lines of its own bank, so each line that an entry keeps
+(its request's line, its release record's line and its victim's line) is
+compared once, with the line of the engine of that line's bank, and the four
+engines share these compares. The tracker checker asserts that a forward
+result or ``EVT_MISS`` of a bank names a line of that bank, and that a held
+victim lies in its entry's bank.
 
 A new request of entry e never meets e's own release record. The tracker
 gives ingress ``rel_main`` and ``rel_addr`` of every entry

@@ -171,13 +171,18 @@ Properties
    * - ``bd_trk_release``, full size (64 entries), one bank
      - A hand-on names a record or victim lock of the engine's bank that was
        held in the cycle before and is still held, and never a record that
-       waits for its fill. A waiter is woken only from the wait state, on the
-       released line, with no request lock, record, victim lock or
-       reservation left on that line.
+       waits for its fill, and the line it hands on is that lock's line. A
+       lock in stage S is held by its entry, lies in the engine's bank, does
+       not wait for its fill and is not in stage B. A waiter is woken only
+       from the wait state, on the released line, with no request lock,
+       record, victim lock or reservation left on that line. A wait on a line
+       that a hand-on left free is taken when it arrives in the cycle of the
+       hand-on or in one of the two cycles after, unless stage B named the
+       line again or a wait on it was taken in between.
      - smtbmc yices
      - unbounded, k-induction with k = 2
      - pass
-     - 56 s
+     - 85 s
    * - two ``bd_trk_entry``, an owner and a reader, full size
      - While the reader is merged, the owner holds the reader's line by its
        miss or by its record waiting for the fill, and that fill is still
@@ -223,7 +228,7 @@ Properties
 Times are the wall-clock times that ``make formal`` printed on the project
 machine, partly while it was loaded. The cover tasks take 1 s to 6 s each,
 except 11 s for ``bd_fwd_window``, 10 s for ``bd_rac``, 22 s for ``bd_wbb``,
-24 s for ``bd_trk_srsp``, 68 s for ``bd_tracker_lock`` and 72 s for
+24 s for ``bd_trk_srsp``, 68 s for ``bd_tracker_lock`` and 261 s for
 ``bd_trk_lock_release``. Run one task at
 a time, the whole target took up to 8 minutes on the loaded machine.
 
@@ -300,12 +305,29 @@ victim lock that is held, never a record that waits for its fill
 free, under what the entry proof shows: a record waits for its fill only
 from its start, keeps its line while it is held and is cleared only when
 handed on, which for a line of the engine's bank only that engine does. An
-entry never holds a victim lock and a victim record at once, and its bank
-does not change while its victim record is held. Line addresses are drawn
-from four values, two in the engine's bank and two in another, because the
-engine compares addresses only for equality and by bank. The order among
-waiters is left to the ``bd_trk_age`` proof, so only the line and the locks
-of a woken waiter are checked here.
+entry never holds a victim lock and a victim record at once, and its victim
+record keeps its line and the entry's bank while it is held. A victim lies
+in its entry's bank, which the tracker checker asserts in simulation. Line
+addresses are drawn from four values, two in the engine's bank and two in
+another, because the engine compares addresses only for equality and by
+bank. The order among waiters is left to the ``bd_trk_age`` proof, so only
+the line and the locks of a woken waiter are checked here. The wrapper
+reads the engine's pick register and stage B registers, and their part of
+the property serves as the invariant of the induction.
+
+The bank decides a wait from its P1 lookup, and the event reaches the engine
+two cycles later. A lookup shows a lock until its hand-on in stage B, so a
+wait decided from a lookup that saw the lock arrives at the latest two
+cycles after the hand-on, which is the window of the wait property. With
+``HISTORY`` set to 2 the property is still proved. With ``HISTORY`` set to 1,
+a cover of the property's failure, with all but two entries held idle,
+reaches at step 5 a wait that arrives two cycles after the hand-on that left
+its line free and is not taken. With stage A allowed to pick the lock in
+stage S, a cover of the same kind reaches at step 3 a hand-on of a record
+that stage S holds again. The cover task reaches, at step 4, a waiter woken
+at the hand-on of a record and at that of a victim record, at step 5 a
+hand-on of a pick that a forward result or a miss held in stage S, and at
+step 6 a wait taken two cycles after the hand-on that left its line free.
 
 ``bd_trk_lock_merge`` joins two entries by the owner's fill as ``bd_tracker``
 does: the fill names the owner as ``trk`` and ``rac``, on the line of a miss

@@ -11,11 +11,14 @@ module bd_tracker_lock_formal
     input bank_evt_t evt_free[NUM_BANKS],
     input logic [NUM_BANKS-1:0] evt_high,
     input logic [NUM_BANKS-1:0] victim_high,
+    input logic [NUM_BANKS-1:0] issue,
+    input logic [NUM_BANKS-1:0] issue_high,
+    input logic [NUM_BANKS-1:0] p1_hold,
     input logic [NUM_BANKS-1:0] replay_ready,
     input logic [NUM_BANKS-1:0] done_ready,
     input logic [NUM_CORES-1:0] snp_ready,
     input logic [NUM_CORES-1:0] srsp_valid,
-    input srsp_line_t srsp_free[NUM_CORES],
+    input srsp_ctl_t srsp_free[NUM_CORES],
     input logic [NUM_CORES-1:0][1:0] srsp_line,
     input logic wbb_retire,
     input logic [1:0] wbb_line,
@@ -40,10 +43,11 @@ module bd_tracker_lock_formal
   bd_trk_alloc_if alloc ();
   bd_lookup_if lookup[NUM_BANKS] ();
   bd_evt_if evt[NUM_BANKS] ();
-  bd_pass_if done[NUM_BANKS] ();
-  bd_pass_if replay[NUM_BANKS] ();
+  bd_pass_ctl_if done[NUM_BANKS] ();
+  bd_pass_ctl_if replay[NUM_BANKS] ();
   bd_snp_if snp[NUM_CORES] ();
-  bd_srsp_if srsp[NUM_CORES] ();
+  bd_srsp_ctl_if srsp[NUM_CORES] ();
+  bd_snp_data_if snp_data ();
   bd_wake_if wake ();
   bd_err_if err ();
 
@@ -57,6 +61,7 @@ module bd_tracker_lock_formal
       .replay(replay),
       .snp(snp),
       .srsp(srsp),
+      .snp_data(snp_data),
       .wake(wake),
       .err(err)
   );
@@ -90,14 +95,21 @@ module bd_tracker_lock_formal
       srsp[c].srsp = srsp_free[c];
       srsp[c].srsp.core = core_t'(c);
       srsp[c].srsp.addr = LINE[srsp_line[c]];
-      srsp[c].srsp.data = '0;
     end
   end
 
-  // bank events, each on a line of its own bank; the lookup is asked for that line
+  // bank events, each on a line of its own bank
   bank_evt_t event_of[NUM_BANKS];
   logic [NUM_BANKS-1:0] lookup_hit;
   trk_idx_t lookup_owner[NUM_BANKS];
+
+  // P1 of each bank as the bank loads it, which the tracker copies
+  logic [NUM_BANKS-1:0] p1_valid_q;
+  line_addr_t p1_addr_q[NUM_BANKS];
+  logic [NUM_BANKS-1:0] p1_held;
+  logic [NUM_BANKS-1:0] p1_load;
+  logic [NUM_BANKS-1:0] p1_next_valid;
+  line_addr_t p1_next_addr[NUM_BANKS];
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     always_comb begin
@@ -108,10 +120,25 @@ module bd_tracker_lock_formal
       evt[b].evt = event_of[b];
       evt[b].p2_valid = 1'b0;
       evt[b].p2_evt = '0;
-      lookup[b].valid = 1'b1;
-      lookup[b].addr = event_of[b].addr;
       replay[b].ready = replay_ready[b];
       done[b].ready = done_ready[b];
+    end
+
+    // P0 issues only while P1 is free or moving on; banks 0 and 3 stay empty
+    always_comb begin
+      p1_held[b] = p1_valid_q[b] && p1_hold[b];
+      p1_load[b] = rst_n && (b == 1 || b == 2) && issue[b] && !p1_held[b];
+      p1_next_valid[b] = p1_load[b] || p1_held[b];
+      p1_next_addr[b] = bank_line(b, issue_high[b]);
+      lookup[b].p1_load = p1_load[b];
+      lookup[b].p1_next_addr = p1_next_addr[b];
+      lookup[b].p1_next_valid = p1_next_valid[b];
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) p1_valid_q[b] <= 1'b0;
+      else p1_valid_q[b] <= p1_next_valid[b];
+      if (p1_load[b]) p1_addr_q[b] <= p1_next_addr[b];
     end
 
     assign lookup_hit[b]   = lookup[b].trk_hit;
@@ -161,13 +188,14 @@ module bd_tracker_lock_formal
   end
 
   // Contracts of the parts around the tracker. Ingress takes a request only for an
-  // idle entry, never on the line of that entry's release record. The RAC answers a
-  // core early only once the entry's victim is out, and fills only a miss it was
-  // sent, once, naming the missing entry as trk and rac. Each bank reports events on
-  // lines of its own bank, for an entry whose pass it decoded, and decides a grant,
-  // snoop or miss only when its lookup names no other holder, a victim only on a
-  // line nobody holds, and a merge only onto an owner that still holds the reader's
-  // line by its miss or its waiting record.
+  // entry that the tracker shows free, never on the line of that entry's release
+  // record. The RAC answers a core early only once the entry's victim is out, and
+  // fills only a miss it was sent, once, naming the missing entry as trk and rac. Each
+  // bank reports events on lines of its own bank, for an entry whose pass it decoded,
+  // and decides a grant, snoop or miss only for the line in its P1 and when the
+  // tracker's lookup of it names no other holder, a victim only on a line nobody
+  // holds, and a merge only onto an owner that still holds the reader's line by its
+  // miss or its waiting record.
   always_comb begin
     if (!started_q) assume (!rst_n);
 
@@ -196,6 +224,7 @@ module bd_tracker_lock_formal
           EVT_GRANT, EVT_SNOOP, EVT_MISS: begin
             assume (target.state inside {TRK_QUEUED, TRK_SNP_DONE});
             assume (target.addr == event_of[b].addr);
+            assume (p1_valid_q[b] && p1_addr_q[b] == event_of[b].addr);
             assume (!lookup_hit[b] || lookup_owner[b] == event_of[b].trk);
           end
           EVT_WAIT: begin
@@ -279,7 +308,6 @@ module bd_tracker_lock_formal
   // merge and release proofs, with the merged reader tied to its owner's request.
   logic [  NUM_TRK-1:0] entry_ok;
   logic [  NUM_TRK-1:0] merged_ok;
-  logic [NUM_BANKS-1:0] hand_on_ok;
   logic [  NUM_TRK-1:0] due_ok;
   logic [  NUM_TRK-1:0] lines_ok;
 
@@ -292,7 +320,8 @@ module bd_tracker_lock_formal
           (!entries[e].release_victim || entries[e].state inside {TRK_MISS, TRK_GRANTED}) &&
           (entries[e].state == TRK_IDLE || !entries[e].release_main ||
            entries[e].rel_addr != entries[e].addr) &&
-          (!entries[e].rel_fill_wait || entries[e].release_main);
+          (!entries[e].rel_fill_wait || entries[e].release_main) &&
+          (!u_tracker.served_q[e] || entries[e].vstate == VIC_NONE);
       lines_ok[e] = (entries[e].state == TRK_IDLE ||
                      (entries[e].addr inside {LINE[0], LINE[1], LINE[2], LINE[3]} &&
                       entries[e].bank == addr_bank(entries[e].addr))) &&
@@ -317,15 +346,44 @@ module bd_tracker_lock_formal
     end
   end
 
-  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_hand_on
+  // lookup copies, and the locks picked or being handed on by each release engine
+  logic [NUM_BANKS-1:0] copy_ok;
+  logic [NUM_BANKS-1:0] pick_ok;
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_engine
+    logic [2*NUM_TRK-1:0] pick;
+    logic stage_b_main;
+    logic stage_b_victim;
+    trk_idx_t b_index;
     trk_entry_t named;
 
-    assign named = entries[u_tracker.g_release[b].u_release.b_index_q];
-    assign hand_on_ok[b] = !(u_tracker.g_release[b].u_release.b_valid_q &&
-                             u_tracker.g_release[b].u_release.b_main_q) ||
-        (named.release_main && !named.rel_fill_wait && addr_bank(
-        named.rel_addr
-    ) == bank_t'(b));
+    assign copy_ok[b] = u_tracker.g_bank_io[b].u_lookup.valid_q == p1_valid_q[b] &&
+        (!p1_valid_q[b] || u_tracker.g_bank_io[b].u_lookup.addr_q == p1_addr_q[b]);
+
+    assign pick = u_tracker.g_release[b].u_release.pick_q;
+    assign stage_b_main = u_tracker.g_release[b].u_release.b_valid_q &&
+        u_tracker.g_release[b].u_release.b_main_q;
+    assign stage_b_victim = u_tracker.g_release[b].u_release.b_valid_q &&
+        u_tracker.g_release[b].u_release.b_victim_q;
+    assign b_index = u_tracker.g_release[b].u_release.b_index_q;
+    assign named = entries[b_index];
+
+    always_comb begin
+      pick_ok[b] = (pick & (pick - 1'b1)) == '0 && !(stage_b_main && stage_b_victim);
+      for (int e = 0; e < NUM_TRK; e++) begin
+        if (pick[e] && !(entries[e].release_main && !entries[e].rel_fill_wait &&
+                         addr_bank(entries[e].rel_addr) == bank_t'(b)))
+          pick_ok[b] = 1'b0;
+        if (pick[NUM_TRK+e] && !(entries[e].release_victim && entries[e].bank == bank_t'(b)))
+          pick_ok[b] = 1'b0;
+      end
+      if (stage_b_main && (pick[b_index] || !(named.release_main && !named.rel_fill_wait &&
+                                             addr_bank(named.rel_addr) == bank_t'(b))))
+        pick_ok[b] = 1'b0;
+      if (stage_b_victim &&
+          (pick[NUM_TRK+b_index] || !(named.release_victim && named.bank == bank_t'(b))))
+        pick_ok[b] = 1'b0;
+    end
   end
 
   // Immediate forms hold in the same cycle, so the induction needs one step fewer than
@@ -337,7 +395,8 @@ module bd_tracker_lock_formal
       assert (merged_ok == '1);
       assert (due_ok == '1);
       assert (lines_ok == '1);
-      assert (hand_on_ok == '1);
+      assert (copy_ok == '1);
+      assert (pick_ok == '1);
     end
   end
 

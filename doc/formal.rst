@@ -196,7 +196,7 @@ Properties
      - smtbmc bitwuzla
      - unbounded, k-induction with k = 1
      - pass
-     - 67 s
+     - 25 s
    * - ``bd_core_srsp``, one core, queue depth 2 and depth 4
      - The followed message leaves after exactly the messages ahead of it,
        with its own core, opcode, tag, ID, address and poison. Nothing leaves
@@ -223,7 +223,7 @@ Properties
 Times are the wall-clock times that ``make formal`` printed on the project
 machine, partly while it was loaded. The cover tasks take 1 s to 6 s each,
 except 11 s for ``bd_fwd_window``, 10 s for ``bd_rac``, 22 s for ``bd_wbb``,
-24 s for ``bd_trk_srsp``, 68 s for ``bd_tracker_lock`` and 72 s for
+24 s for ``bd_trk_srsp``, 26 s for ``bd_tracker_lock`` and 72 s for
 ``bd_trk_lock_release``. Run one task at
 a time, the whole target took up to 8 minutes on the loaded machine.
 
@@ -346,7 +346,9 @@ A hold of entry e on line L is a request lock (snooping, missing or
 granted), a release record, a victim lock or a victim record. Each hold
 belongs to a request. An allocation starts a new request of its entry, a
 merged reader joins the request of its owner's hold on the line, and a
-release record keeps the request of the hold it took over. The rule is that
+release record keeps the request of the hold it took over. An entry can take
+a new request in the cycle its GrantAck is taken, and its record then keeps
+the request before the new one. The rule is that
 two holds of one line belong to one request, so a line has one holder or
 only the holds of one request and the readers merged on its fill. A victim
 lock or victim record shares its line with no other hold, and an entry never
@@ -365,7 +367,17 @@ and RAC entries keep their full counts. Requests, events, write-back
 retirements and snoop responses name four lines, two of one set in bank 1
 and two of one set in bank 2, and banks 0 and 3 send no events. The tracker
 compares lines only for equality, by bank and by set, so these stand for all
-of them. Snoop response data are zero, because no hold depends on them.
+of them. The tracker takes SRSP messages without their data
+(``bd_srsp_ctl_if``) and offers its passes without lines
+(``bd_pass_ctl_if``). Its port to the snoop data buffer (``bd_snp_data_if``)
+is left open, because no hold depends on the data.
+
+The wrapper keeps a P1 register for banks 1 and 2 and drives the tracker's
+lookup inputs from it as ``bd_bank_front`` does. P1 loads a free line of its
+bank when the free issue input is set and P1 is not held, keeps its line
+while the free hold input is set, and is cleared by reset. ``p1_load`` is the
+load, ``p1_next_addr`` the loaded line and ``p1_next_valid`` the P1 valid
+after the edge. The P1 of banks 0 and 3 stays empty.
 
 The bank side is free except for the bank's contract. A bank reports events
 only on lines of its own bank and only for an entry whose pass it decoded:
@@ -377,8 +389,8 @@ only on lines of its own bank and only for an entry whose pass it decoded:
      - Sent only when
    * - ``EVT_GRANT``, ``EVT_SNOOP``, ``EVT_MISS``
      - the entry is queued or its completion pass is in the bank, the event
-       is on the entry's line, and the tracker's lookup of that line reports
-       no hit or the entry itself as the owner
+       is on the entry's line, the bank's P1 holds that line, and the
+       tracker's lookup reports no hit or the entry itself as the owner
    * - victim of ``EVT_MISS``
      - the victim is another line of the set that no entry holds
    * - ``EVT_WAIT``
@@ -397,16 +409,21 @@ only on lines of its own bank and only for an entry whose pass it decoded:
        naming the missing entry as ``trk`` and ``rac``, and a missing entry's
        victim is out
 
-Ingress allocates only an entry that is not busy, and never on the line of
-that entry's release record. The RAC reports an entry served only once its
-victim is out. Snoop responses, GrantAcks, ready signals, forward results,
-``rac_filling`` and ``rac_merge_closed`` are free.
+Ingress allocates only an entry that the tracker shows as not busy, and
+never on the line of the release record that the tracker shows for it. In
+the cycle in which an entry's GrantAck is taken from the intake register, the
+entry is shown free with its request's line as the record, so it can be
+allocated then. The RAC reports an entry served only once its victim is out.
+Snoop responses, GrantAcks, ready signals, forward results, ``rac_filling``
+and ``rac_merge_closed`` are free.
 
 The bank decides from its P1 lookup, some cycles before its event reaches
 the tracker. The P1 hold keeps every other decision on the set out of that
 window, and a fill or a GrantAck adds holds only on a line that is already
 held, so a line that the lookup found free is still free when the event
-arrives. The proof therefore asks the lookup in the cycle of the event.
+arrives. The proof therefore takes a grant, snoop or miss only in a cycle in
+which the bank's P1 holds the event's line, and reads the lookup in that
+cycle. The tracker answers it over its own copy of P1, as in the design.
 
 The property ``a_one_holder`` is a clocked ``assert property``. The
 induction is strengthened by immediate assertions, in the same cycle, of the
@@ -414,18 +431,25 @@ rule itself and of these invariants:
 
 * The victim and record fields of each entry agree as the
   ``bd_trk_lock_entry`` proof shows, and a busy entry has no record on its
-  own request's line.
+  own request's line. An entry that the tracker's copy of ``rac_served``
+  marks as served has no victim, so a GrantAck taken on that copy leaves no
+  victim lock behind.
 * A merged reader's owner holds the reader's line, in the reader's request,
   by its miss or by a release record that waits for its own fill.
 * A miss that the RAC has yet to fill is held by its entry's miss or by that
   entry's record waiting for the fill.
-* Stage B of each release engine hands on only a held record of its bank
-  that does not wait for its fill.
+* The tracker's copy of each bank's P1 valid equals the wrapper's P1 valid,
+  and while it is set the copy's address equals the P1 line.
+* Stage S and stage B of each release engine each hold at most one lock,
+  never the same one. A record there is a held record of the engine's bank
+  that does not wait for its fill, and a victim lock there is a released
+  victim lock of the engine's bank.
 * Every held line is one of the four.
 
-Without the lookup rule the run fails at step 4 with two requests on one
-line. With the release engine allowed to hand on a waiting record, the
-hand-on invariant fails at step 5. The cover task reaches, at step 7, a
+Without the lookup rule, or without the rule that P1 holds the event's line,
+the run fails at step 4 with two misses on one line. With the release engine
+allowed to pick a record that waits for its fill, the invariant of its stages
+fails at step 6. The cover task reaches, at step 7, a
 request waiting on a held line while two readers hold lines granted at the
 fills of their owners' misses.
 
@@ -446,11 +470,12 @@ contract:
 2. The bank decides a grant, snoop or miss from its P1 lookup of L only when
    the lookup names no holder other than e, and takes a victim only from a
    way that the lookup does not report locked and that is not busy (see
-   ``design.rst``, Pass decode in P2). By the ``bd_trk_lookup`` proof the
-   lookup reports every hold. A pass waits in P1 while a pass of its set is
-   in P2 to P4, so the event of the previous decision on the set has reached
-   the entries before the lookup, and the next decision is looked up only
-   after this one's event. The first two ways therefore begin a hold only on
+   ``design.rst``, Pass decode in P2). The tracker answers the lookup over
+   its own copy of P1, which loads and holds as P1 does (``design.rst``,
+   Lookups). By the ``bd_trk_lookup`` proof the lookup reports every hold. A
+   pass waits in P1 while a pass of its set is in P2 to P4, so the event of
+   the previous decision on the set has reached the entries before the
+   lookup, and the next decision is looked up only after this one's event. The first two ways therefore begin a hold only on
    a line that no other entry holds.
 3. A merge onto owner o is decided only when the lookup shows o missing on L
    with a GetS. o holds L until its fill, or until its GrantAck, after which

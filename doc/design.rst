@@ -415,8 +415,11 @@ or GrantAck behind an earlier WbData of its core until that WbData's
 effect. The register is ready when
 it is empty or when its message leaves in the same cycle, and whether it
 leaves is decided from the tracker's registers only. For this the GrantAck
-check reads a registered copy of ``rac_served`` (``served_q``), one cycle
-behind the RAC. A GrantAck cannot reach the check before the copy is set,
+check reads a registered copy of ``rac_served`` (``served_q``). The copy sets
+one cycle after ``rac_served`` and clears with it, at the ``EVT_MISS`` or
+``EVT_MERGE`` of the entry's next request, so a new request is never shown
+as served for its predecessor. A snoop response is checked, and a GrantAck
+that will be reported is taken, only while its core's error record is free. A GrantAck cannot reach the check before the copy is set,
 because ``rac_served`` sets in the cycle after the RAC writes the response
 line, the core's second beat leaves in that cycle at the earliest, and the
 check comes a cycle after the GrantAck's handshake. The ``await_ack`` that

@@ -4,9 +4,11 @@ dv/tests/common/bd_unit_pkg.sv
 rtl/if/bd_trk_alloc_if.sv
 rtl/if/bd_lookup_if.sv
 rtl/if/bd_evt_if.sv
-rtl/if/bd_pass_if.sv
+rtl/if/bd_pass_ctl_if.sv
 rtl/if/bd_snp_if.sv
 rtl/if/bd_srsp_if.sv
+rtl/if/bd_srsp_ctl_if.sv
+rtl/if/bd_snp_data_if.sv
 rtl/if/bd_wake_if.sv
 rtl/if/bd_err_if.sv
 rtl/common/bd_rr_arb.sv
@@ -25,4 +27,6 @@ rtl/trk/bd_tracker.sv
 rtl/trk/bd_tracker_chk.sv
 rtl/trk/bd_trk_lock_holders.sv
 rtl/trk/bd_trk_lock_chk.sv
+rtl/trk/bd_snp_data.sv
+rtl/trk/bd_snp_data_chk.sv
 dv/tests/tracker/tb.sv

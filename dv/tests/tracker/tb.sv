@@ -8,6 +8,11 @@ module tb;
   localparam int GRANT_BOUND = 6000;
   localparam int RELEASE_BOUND = 3000;
   localparam int SET_KEYS = NUM_BANKS << SET_W;
+  // cycles a lookup may still name a holder after the testbench saw it go
+  localparam int RECORD_SLACK = 2;
+  localparam int VICTIM_SLACK = 300;
+  localparam int RESET_CYCLES = 3;
+  localparam int SNP_CTL_W = 5 + 2 * TRK_W + CORE_W + BANK_W;
 
   typedef enum int {
     L1_I,
@@ -116,6 +121,29 @@ module tb;
     line_addr_t addr;
   } err_expect_t;
 
+  // a request in a core's ingress port register or queued behind it
+  typedef struct {
+    int t;
+    core_req_op_e op;
+    line_addr_t addr;
+    bit follow;
+  } port_req_t;
+
+  // the tracker's SRSP intake register of one core
+  typedef struct {
+    bit valid;
+    srsp_line_t msg;
+    longint since;
+    bit waited;
+  } intake_t;
+
+  // a lookup that missed a release record, judged in the next cycle
+  typedef struct {
+    int t;
+    line_addr_t addr;
+    string what;
+  } late_check_t;
+
   localparam int ACT_INSTALL = 0;
   localparam int ACT_SRSP = 1;
 
@@ -130,12 +158,15 @@ module tb;
   bd_trk_alloc_if alloc ();
   bd_lookup_if lookup[NUM_BANKS] ();
   bd_evt_if evt[NUM_BANKS] ();
-  bd_pass_if done[NUM_BANKS] ();
-  bd_pass_if replay[NUM_BANKS] ();
+  bd_pass_ctl_if done[NUM_BANKS] ();
+  bd_pass_ctl_if replay[NUM_BANKS] ();
   bd_snp_if snp[NUM_CORES] ();
   bd_srsp_if srsp[NUM_CORES] ();
+  bd_srsp_ctl_if trk_srsp[NUM_CORES] ();
+  bd_snp_data_if snp_data ();
   bd_wake_if wake ();
   bd_err_if err ();
+  line_t snp_line[NUM_BANKS];
 
   bd_tracker dut (
       .clk(clk),
@@ -146,9 +177,17 @@ module tb;
       .done(done),
       .replay(replay),
       .snp(snp),
-      .srsp(srsp),
+      .srsp(trk_srsp),
+      .snp_data(snp_data.trk),
       .wake(wake.trk),
       .err(err.src)
+  );
+
+  bd_snp_data u_snp_data (
+      .clk(clk),
+      .srsp(srsp),
+      .ctl(snp_data.data),
+      .pass_data(snp_line)
   );
 
   // flat copies of the interface arrays
@@ -174,8 +213,6 @@ module tb;
   logic [NUM_CORES-1:0] snp_ready_d;
   logic [NUM_CORES-1:0] srsp_valid_d;
   srsp_line_t srsp_d[NUM_CORES];
-  logic [NUM_CORES-1:0] alloc_valid_q;
-  core_req_t [NUM_CORES-1:0] alloc_req_q;
   logic wbb_retire_d;
   line_addr_t wbb_retire_addr_d;
   logic [NUM_RAC-1:0] rac_filling_d;
@@ -186,6 +223,9 @@ module tb;
   // the rising edge that its flops and assertions sample
   logic [NUM_BANKS-1:0] lk_valid_n;
   line_addr_t lk_addr_n[NUM_BANKS];
+  logic [NUM_BANKS-1:0] p1_load_n;
+  line_addr_t p1_next_addr_n[NUM_BANKS];
+  logic [NUM_BANKS-1:0] p1_next_valid_n;
   logic [NUM_BANKS-1:0] evt_valid_n;
   bank_evt_t evt_n[NUM_BANKS];
   logic [NUM_BANKS-1:0] done_ready_n;
@@ -194,28 +234,34 @@ module tb;
   logic [NUM_CORES-1:0] srsp_valid_n;
   srsp_line_t srsp_n[NUM_CORES];
 
-  always @(negedge clk) begin
-    lk_valid_n <= lk_valid_d;
-    lk_addr_n <= lk_addr_d;
-    evt_valid_n <= evt_valid_d;
-    evt_n <= evt_d;
-    done_ready_n <= done_ready_d;
-    replay_ready_n <= replay_ready_d;
-    snp_ready_n <= snp_ready_d;
-    srsp_valid_n <= srsp_valid_d;
-    srsp_n <= srsp_d;
-    alloc.valid <= alloc_valid_q;
-    alloc.req <= alloc_req_q;
-    wake.wbb_retire <= wbb_retire_d;
-    wake.wbb_retire_addr <= wbb_retire_addr_d;
-    wake.rac_filling <= rac_filling_d;
-    wake.rac_served <= rac_served_d;
-    wake.rac_merge_closed <= rac_merge_closed_d;
-  end
+  // outputs as they stood at the falling edge
+  logic [NUM_BANKS-1:0] done_valid_f;
+  pass_t done_pass_f[NUM_BANKS];
+  logic [NUM_BANKS-1:0] replay_valid_f;
+  pass_t replay_pass_f[NUM_BANKS];
+  logic [NUM_BANKS-1:0] lk_hit_f;
+  trk_idx_t lk_owner_f[NUM_BANKS];
+  logic [NUM_BANKS-1:0] lk_remote_f;
+  logic [NUM_BANKS-1:0] lk_mergeable_f;
+  logic [NUM_WAYS-1:0] lk_locked_f[NUM_BANKS];
+  logic [NUM_CORES-1:0] snp_valid_f;
+  snoop_t snp_msg_f[NUM_CORES];
+  logic [NUM_CORES-1:0] srsp_ready_f;
+  logic [NUM_TRK-1:0] busy_f;
+  logic [NUM_TRK-1:0] await_f;
+  logic [NUM_TRK-1:0] rel_main_f;
+  line_addr_t [NUM_TRK-1:0] rel_addr_f;
+  logic [NUM_FWD-1:0] fwd_wake_f;
+  logic err_valid_f;
+  err_rec_t err_rec_f;
+  logic [SNP_CTL_W-1:0] snp_ctl_f;
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_io
     assign lookup[b].valid = lk_valid_n[b];
     assign lookup[b].addr = lk_addr_n[b];
+    assign lookup[b].p1_load = p1_load_n[b];
+    assign lookup[b].p1_next_addr = p1_next_addr_n[b];
+    assign lookup[b].p1_next_valid = p1_next_valid_n[b];
     assign lk_hit[b] = lookup[b].trk_hit;
     assign lk_owner[b] = lookup[b].trk_owner;
     assign lk_remote[b] = lookup[b].trk_remote;
@@ -223,11 +269,12 @@ module tb;
     assign lk_locked[b] = lookup[b].trk_locked_ways;
     assign evt[b].valid = evt_valid_n[b];
     assign evt[b].evt = evt_n[b];
+    // as at the top: completions with the buffer's line, replays with none
     assign done_valid[b] = done[b].valid;
-    assign done_pass[b] = done[b].pass;
+    assign done_pass[b] = join_pass(done[b].pass, snp_line[b]);
     assign done[b].ready = done_ready_n[b];
     assign replay_valid[b] = replay[b].valid;
-    assign replay_pass[b] = replay[b].pass;
+    assign replay_pass[b] = join_pass(replay[b].pass, '0);
     assign replay[b].ready = replay_ready_n[b];
   end
 
@@ -237,6 +284,9 @@ module tb;
     assign snp[c].ready = snp_ready_n[c];
     assign srsp[c].valid = srsp_valid_n[c];
     assign srsp[c].srsp = srsp_n[c];
+    assign trk_srsp[c].valid = srsp[c].valid;
+    assign trk_srsp[c].srsp = srsp_ctl(srsp[c].srsp);
+    assign srsp[c].ready = trk_srsp[c].ready;
     assign srsp_ready[c] = srsp[c].ready;
   end
 
@@ -262,14 +312,22 @@ module tb;
   line_addr_t wbb_retire_queue[$];
   action_t actions[$];
   srsp_line_t srsp_queue[NUM_CORES][$];
+  intake_t intake[NUM_CORES];
   pass_t tb_queue[NUM_BANKS][$];
-  int alloc_queue[NUM_CORES][$];
-  logic [NUM_CORES-1:0] alloc_valid_d;
-  core_req_t [NUM_CORES-1:0] alloc_req_d;
+  port_req_t port_queue[NUM_CORES][$];
+  bit port_alloc[NUM_CORES];
+  bit port_pending[NUM_TRK];
   pass_t p1[NUM_BANKS];
   logic [NUM_BANKS-1:0] p1_valid;
+  bit p1_open[NUM_BANKS];
+  bit shown_valid[NUM_BANKS];
+  pass_t shown_pass[NUM_BANKS];
   pass_t p2[NUM_BANKS];
   logic [NUM_BANKS-1:0] p2_valid;
+  bit p3_valid[NUM_BANKS];
+  line_addr_t p3_addr[NUM_BANKS];
+  bit p4_valid[NUM_BANKS];
+  line_addr_t p4_addr[NUM_BANKS];
   logic [NUM_BANKS-1:0] p2_hit;
   trk_idx_t p2_owner[NUM_BANKS];
   logic [NUM_BANKS-1:0] p2_remote;
@@ -290,6 +348,44 @@ module tb;
   int fwd_waits;
   int fwd_wakes;
   int replays;
+  int data_completions;
+  int poisoned_completions;
+  int data_waits;
+  int grantack_waits;
+  int decoys;
+  int handon_lookups;
+  int reset_edges;
+  int reset_quiet_checks;
+
+  // per-entry history for the directed cases
+  evt_kind_e evt_log[NUM_TRK][$];
+  int evt_owner_log[NUM_TRK][$];
+  longint lookup_log[NUM_TRK][$];
+  bit lookup_hit_log[NUM_TRK][$];
+  bit decoy_seen[NUM_TRK];
+  longint count_step[NUM_TRK];
+  longint reported_step[NUM_TRK];
+  longint take_step[NUM_TRK];
+  line_addr_t take_line[NUM_TRK];
+  longint alloc_step[NUM_TRK];
+  longint follow_check[NUM_TRK];
+  line_addr_t follow_line[NUM_TRK];
+  longint evict_step[NUM_TRK];
+  longint victim_kept_until[NUM_TRK];
+  line_addr_t victim_gone_addr[NUM_TRK];
+  longint victim_gone_at[NUM_TRK];
+  line_addr_t record_gone_addr[NUM_TRK];
+  longint record_gone_at[NUM_TRK];
+  late_check_t late_checks[$];
+
+  // a reset requested for the cycle a given entry's lookup is in P1
+  int reset_lookup;
+  int reset_owner;
+  bit reset_request;
+  int reset_left;
+  int reset_bank;
+  line_addr_t reset_line;
+  bit after_reset;
 
   // knobs for directed cases
   bit trace;
@@ -299,13 +395,13 @@ module tb;
   bit drop_random;
   int ack_delay_max;
   int snoop_delay_max;
+  bit follow_random;
+  bit eager_sel;
   bit hold_ack[NUM_CORES];
-  longint freed_due[NUM_TRK];
+  logic [BEATS-1:0] force_poison[NUM_CORES];
   bit follow_up[NUM_TRK];
   core_req_op_e follow_op[NUM_TRK];
   line_addr_t follow_addr[NUM_TRK];
-  longint follow_cycle[NUM_TRK];
-  line_addr_t acked_addr[NUM_TRK];
   int follows_taken;
   int follows_held;
   bit hold_snoop[NUM_CORES];
@@ -313,6 +409,48 @@ module tb;
   int grant_order[$];
   int wake_order[$];
   int replay_count[NUM_TRK];
+
+  always @(negedge clk) begin
+    sample_outputs();
+    if (reset_request) begin
+      check(lk_hit[reset_bank] && int'(lk_owner[reset_bank]) == reset_owner, $sformatf(
+            "lookup of line %h in P1 at the reset does not find entry %0d", reset_line, reset_owner
+            ));
+      reset_model();
+      reset_request = 1'b0;
+      reset_left = RESET_CYCLES;
+      reset_edges = 0;
+      rst_n <= 1'b0;
+    end else if (reset_left > 0) begin
+      reset_left--;
+      if (reset_left == 0) begin
+        rst_n <= 1'b1;
+        after_reset = 1'b1;
+      end
+    end
+    lk_valid_n <= lk_valid_d;
+    lk_addr_n <= lk_addr_d;
+    evt_valid_n <= evt_valid_d;
+    evt_n <= evt_d;
+    done_ready_n <= done_ready_d;
+    replay_ready_n <= replay_ready_d;
+    snp_ready_n <= snp_ready_d;
+    srsp_valid_n <= srsp_valid_d;
+    srsp_n <= srsp_d;
+    wake.wbb_retire <= wbb_retire_d;
+    wake.wbb_retire_addr <= wbb_retire_addr_d;
+    wake.rac_filling <= rac_filling_d;
+    wake.rac_served <= rac_served_d;
+    wake.rac_merge_closed <= rac_merge_closed_d;
+    drive_ingress();
+    drive_p1();
+    // the bank keeps its P1 pass while the reset is low, and the copy must clear anyway
+    if (reset_left > 0) begin
+      p1_load_n[reset_bank] <= 1'b0;
+      p1_next_valid_n[reset_bank] <= 1'b1;
+      p1_next_addr_n[reset_bank] <= reset_line;
+    end
+  end
 
   function automatic int unsigned rand32();
     rng ^= rng << 13;
@@ -715,17 +853,49 @@ module tb;
     return 1'b0;
   endfunction
 
+  // a lookup may name entry t as the holder of a line while the testbench has it held, or for a
+  // few cycles after; a victim lock goes only when its release engine gets to it
+  function automatic bit holds(input int t, input line_addr_t addr);
+    if ((lock[t].main || lock[t].wait_merge) && lock[t].addr == addr) return 1'b1;
+    if (lock[t].victim && lock[t].victim_addr == addr) return 1'b1;
+    if (record[t].active && record[t].addr == addr) return 1'b1;
+    if (victim_gone_addr[t] == addr && cycle - victim_gone_at[t] <= VICTIM_SLACK) return 1'b1;
+    if (record_gone_addr[t] == addr && cycle - record_gone_at[t] <= RECORD_SLACK) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // a release record counts as released in the hand-on cycle, so a lookup that misses it is
+  // wrong only if the record is still there in the next cycle
+  task automatic late(input int t, input string what);
+    late_check_t x;
+    x.t = t;
+    x.addr = record[t].addr;
+    x.what = what;
+    late_checks.push_back(x);
+  endtask
+
+  task automatic judge_late_checks();
+    foreach (late_checks[i]) begin
+      if (record[late_checks[i].t].active && record[late_checks[i].t].addr == late_checks[i].addr)
+        fail(late_checks[i].what);
+      else handon_lookups++;
+    end
+    late_checks.delete();
+  endtask
+
   // every way that a hold keeps is locked once the tracker has seen it, and no other way is
   // locked but a busy one or one released in the last cycles
   task automatic check_locked_ways(input line_addr_t addr, input logic [NUM_WAYS-1:0] locked);
     int key = set_key(addr);
     bit want[WAYS];
+    int want_record[WAYS];
     bit may[WAYS];
     check((locked >> WAYS) == '0, $sformatf(
           "lookup of line %h reports ways %b locked outside the set", addr, locked));
     for (int v = 0; v < WAYS; v++) begin
       want[v] = 1'b0;
-      may[v]  = 1'b0;
+      want_record[v] = -1;
+      may[v] = 1'b0;
     end
     for (int t = 0; t < NUM_TRK; t++) begin
       if (lock[t].main && set_key(lock[t].addr) == key) begin
@@ -739,7 +909,7 @@ module tb;
         int w = find_way(record[t].addr);
         if (w >= 0 && !dir[key][w].busy) begin
           may[w] = 1'b1;
-          if (cycle - record[t].way_since >= 3) want[w] = 1'b1;
+          if (cycle - record[t].way_since >= 3) want_record[w] = t;
         end
       end
     end
@@ -751,6 +921,13 @@ module tb;
               v,
               dir[key][v].addr
               ));
+      else if (want_record[v] >= 0 && !locked[v])
+        late(want_record[v], $sformatf(
+             "lookup of line %h leaves out way %0d, which the release record of entry %0d keeps",
+             addr,
+             v,
+             want_record[v]
+             ));
       if (locked[v] && !may[v] && !dir[key][v].busy)
         check(cycle - way_freed[key][v] <= 3, $sformatf(
               "lookup of line %h reports way %0d locked, which no hold keeps", addr, v));
@@ -767,9 +944,19 @@ module tb;
     check(pass.cores == lock[t].snooped, "snoop completion names the wrong cores");
     check(pass.has_data == lock[t].has_data && pass.dirty == lock[t].has_data,
           "snoop completion data flags differ from the responses");
-    if (lock[t].has_data)
-      check(pass.data == lock[t].data && pass.poison == lock[t].poison,
-            "snoop completion carries the wrong line");
+    if (lock[t].has_data) begin
+      check(pass.data == lock[t].data, $sformatf(
+            "snoop completion of entry %0d carries the wrong line", t));
+      check(pass.poison == lock[t].poison, $sformatf(
+            "snoop completion of entry %0d carries poison %0d, the response had %0d",
+            t,
+            pass.poison,
+            lock[t].poison
+            ));
+      data_completions++;
+      if (pass.poison) poisoned_completions++;
+    end else check(pass.data == '0, $sformatf(
+          "snoop completion of entry %0d carries a line without a response with data", t));
     check(pass.op == req[t].op, "snoop completion carries the wrong request");
     snoops_done++;
     if (w >= 0) begin
@@ -791,7 +978,18 @@ module tb;
     check(lock[t].pending == '0, "eviction before every back-invalidation was answered");
     check(pass.rac == rac_idx_t'(t), "eviction names the wrong RAC entry");
     check(pass.has_data == lock[t].has_data, "eviction data flag differs from the responses");
-    if (lock[t].has_data) check(pass.data == lock[t].data, "eviction carries the wrong line");
+    if (lock[t].has_data) begin
+      check(pass.data == lock[t].data, $sformatf("eviction of entry %0d carries the wrong line", t));
+      check(pass.poison == lock[t].poison, $sformatf(
+            "eviction of entry %0d carries poison %0d, the response had %0d",
+            t,
+            pass.poison,
+            lock[t].poison
+            ));
+      data_completions++;
+      if (pass.poison) poisoned_completions++;
+    end else check(pass.data == '0, $sformatf(
+          "eviction of entry %0d carries a line without a response with data", t));
     check(dir[key][w].addr == pass.addr, "eviction names the wrong way");
     if (dir[key][w].state == CL_M || pass.dirty) begin
       if (wbb.size() >= WBB_SIZE) begin
@@ -812,6 +1010,12 @@ module tb;
     e = new_event(EVT_EVICT_DONE, pass);
     e.way = pass.way;
     lock[t].victim = 1'b0;
+    // the release engine picks the lock in the cycle after the event at the earliest, and it
+    // holds the line until stage B, so lookups up to stage S still find it
+    evict_step[t] = cycle;
+    victim_kept_until[t] = cycle + 3;
+    victim_gone_addr[t] = pass.addr;
+    victim_gone_at[t] = cycle;
     way_freed[key][w] = cycle;
     evicts++;
   endtask
@@ -946,6 +1150,8 @@ module tb;
               "replay of a request the entry does not hold");
         end
         decode_request(b, pass, 1'b0, e);
+        evt_log[pass.trk].push_back(e.kind);
+        evt_owner_log[pass.trk].push_back(int'(e.owner));
       end
       PASS_SNPDONE: decode_snpdone(b, pass, e);
       PASS_EVICT: decode_evict(pass, e);
@@ -990,6 +1196,7 @@ module tb;
       end
     endcase
     req[t].granted = 1'b1;
+    if (follow_random && !follow_up[t] && urand(0, 3) == 0) plan_follow(t);
     begin
       srsp_line_t m = '0;
       m.core = core_t'(c);
@@ -1012,63 +1219,183 @@ module tb;
     if (l1[c][i] == L1_M) begin
       m.op = SRSP_SNPACKDATA;
       m.data = l1_data[c][i];
-      m.poison = (urand(0, 15) == 0) ? 2'b01 : 2'b00;
+      m.poison = (force_poison[c] != '0) ? force_poison[c] : (urand(0, 15) == 0) ? 2'b01 : 2'b00;
     end
     if (s.op == SNP_INV) l1[c][i] = L1_I;
     else if (l1[c][i] != L1_I) l1[c][i] = L1_S;
     schedule_srsp(c, m, hold_snoop[c] ? (1 << 30) : urand(0, snoop_delay_max));
   endtask
 
-  // a response leaving a core updates the reference model
-  task automatic srsp_sent(input int c, input srsp_line_t m);
+  function automatic bit grantack_due(input int t, input srsp_line_t m);
+    return req[t].active && req[t].granted && !req[t].acked && m.addr == req[t].addr;
+  endfunction
+
+  // a GrantAck that the tracker takes from the intake register in the cycle that just ended
+  function automatic bit grantack_leaving(input int t);
+    int c = int'(trk_core(t));
+    srsp_line_t m = intake[c].msg;
+    return intake[c].valid && srsp_ready[c] && m.op == SRSP_GRANTACK &&
+        int'({m.core, m.id}) == t && grantack_due(t, m);
+  endfunction
+
+  // a message enters the intake register; the core offers its next request on the ID with it
+  task automatic srsp_arrived(input int c, input srsp_line_t m);
     if (m.op == SRSP_GRANTACK) begin
       int t = int'({m.core, m.id});
-      if (req[t].active && req[t].granted && !req[t].acked && m.addr == req[t].addr) begin
-        check(
-            !record[t].active, $sformatf(
-            "GrantAck of entry %0d taken while its release record holds line %h", t, record[t].addr
-            ));
-        check((lock[t].main || lock[t].wait_merge) && lock[t].addr == m.addr, $sformatf(
-              "GrantAck of entry %0d taken without a hold on line %h", t, m.addr));
-        record[t].active = 1'b1;
-        record[t].addr = m.addr;
-        record[t].fill = lock[t].fill;
-        record[t].fill_wait = lock[t].fill != 0 && !fill_complete.exists(lock[t].fill);
-        record[t].since = lock[t].main ? lock_since[t] : cycle;
-        record[t].way_since = lock[t].main ? lock[t].way_since : cycle;
-        record[t].acked_at = cycle;
-        record[t].fill_at = cycle;
-        if (record[t].fill_wait) early_acks++;
-        req[t].acked = 1'b1;
-        lock[t].main = 1'b0;
-        lock[t].wait_merge = 1'b0;
-        freed_due[t] = cycle + 1;
-        acked_addr[t] = m.addr;
-        // the core offers its next request on the ID together with the GrantAck
-        if (follow_up[t]) begin
-          follow_up[t]  = 1'b0;
-          req[t].active = 1'b0;
-          issue(int'(m.core), int'(m.id), follow_op[t], follow_addr[t]);
-          follow_cycle[t] = cycle;
-        end
-      end
-    end else if (!m.tag[SNP_TAG_FWD_BIT]) begin
-      int t = int'(m.tag[TRK_W-1:0]);
-      line_addr_t target = lock[t].victim ? lock[t].victim_addr : lock[t].addr;
-      if (lock[t].pending[c] && m.addr == target) begin
-        lock[t].pending[c] = 1'b0;
-        if (m.op == SRSP_SNPACKDATA) begin
-          lock[t].has_data = 1'b1;
-          lock[t].data = m.data;
-          lock[t].poison = |m.poison;
-        end
+      if (follow_up[t] && grantack_due(t, m)) begin
+        port_req_t p;
+        p.t = t;
+        p.op = follow_op[t];
+        p.addr = follow_addr[t];
+        p.follow = 1'b1;
+        follow_up[t] = 1'b0;
+        port_queue[c].push_back(p);
+        port_pending[t] = 1'b1;
       end
     end
   endtask
 
-  task automatic issue(input int c, input int id, input core_req_op_e op, input line_addr_t addr);
-    int t = c * (1 << TXN_ID_W) + id;
-    check(!req[t].active, "testbench reused an active ID");
+  // a GrantAck taken from the intake register: ingress sees the entry free in that cycle
+  task automatic grantack_taken(input int c, input srsp_line_t m);
+    int t = int'({m.core, m.id});
+    if (!grantack_due(t, m)) begin
+      if (req[t].active && !req[t].acked)
+        check(alloc.busy[t], $sformatf("a GrantAck that entry %0d could not take freed it", t));
+      return;
+    end
+    check(!record[t].active, $sformatf(
+          "GrantAck of entry %0d taken while its release record holds line %h", t, record[t].addr));
+    check((lock[t].main || lock[t].wait_merge) && lock[t].addr == m.addr, $sformatf(
+          "GrantAck of entry %0d taken without a hold on line %h", t, m.addr));
+    check(!alloc.busy[t] && !alloc.await_ack[t] && alloc.rel_main[t] && alloc.rel_addr[t] == m.addr,
+          $sformatf(
+          "entry %0d not shown to ingress as free with a release record of line %h %s",
+          t,
+          m.addr,
+          "in the cycle its GrantAck was taken"
+          ));
+    record[t].active = 1'b1;
+    record[t].addr = m.addr;
+    record[t].fill = lock[t].fill;
+    record[t].fill_wait = lock[t].fill != 0 && !fill_complete.exists(lock[t].fill);
+    record[t].since = lock[t].main ? lock_since[t] : cycle;
+    record[t].way_since = lock[t].main ? lock[t].way_since : cycle;
+    record[t].acked_at = cycle;
+    record[t].fill_at = cycle;
+    if (record[t].fill_wait) early_acks++;
+    req[t].acked = 1'b1;
+    lock[t].main = 1'b0;
+    lock[t].wait_merge = 1'b0;
+    take_step[t] = cycle;
+    take_line[t] = m.addr;
+    if (port_queue[c].size() > 0 && port_queue[c][0].follow && port_queue[c][0].t == t) begin
+      follow_check[t] = cycle + 1;
+      follow_line[t]  = port_queue[c][0].addr;
+    end
+  endtask
+
+  // a snoop response checked from the intake register; wrote is set when its line is kept
+  task automatic snoop_checked(input int c, input srsp_line_t m, output bit wrote);
+    int t = int'(m.tag[TRK_W-1:0]);
+    line_addr_t target = lock[t].victim ? lock[t].victim_addr : lock[t].addr;
+    wrote = 1'b0;
+    if (!m.tag[SNP_TAG_FWD_BIT] && lock[t].pending[c] && m.addr == target) begin
+      lock[t].pending[c] = 1'b0;
+      count_step[t] = cycle;
+      if (m.op == SRSP_SNPACKDATA) begin
+        lock[t].has_data = 1'b1;
+        lock[t].data = m.data;
+        lock[t].poison = |m.poison;
+        wrote = 1'b1;
+      end
+    end else if (!m.tag[SNP_TAG_FWD_BIT]) reported_step[t] = cycle;
+  endtask
+
+  task automatic srsp_waits(input int c);
+    srsp_line_t m = intake[c].msg;
+    if (m.op == SRSP_GRANTACK) begin
+      int t = int'({m.core, m.id});
+      if (grantack_due(t, m)) begin
+        check(alloc.busy[t] && alloc.await_ack[t], $sformatf(
+              "entry %0d shown free while its GrantAck waits in the intake register", t));
+        if (!intake[c].waited) grantack_waits++;
+      end
+    end else begin
+      // one check a cycle, round-robin over the cores
+      check(cycle - intake[c].since < NUM_CORES, $sformatf(
+            "snoop response of core %0d unchecked for %0d cycles in the intake register",
+            c,
+            cycle - intake[c].since
+            ));
+      if (!intake[c].waited && m.op == SRSP_SNPACKDATA) data_waits++;
+    end
+    intake[c].waited = 1'b1;
+  endtask
+
+  // the intake register of each core, one cycle behind the handshake
+  task automatic srsp_intake();
+    int checked = 0;
+    int writes = 0;
+    int write_trk = -1;
+    int write_core = -1;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (!intake[c].valid)
+        check(srsp_ready[c], $sformatf("SRSP intake register of core %0d empty and not ready", c));
+      else if (srsp_ready[c]) begin
+        srsp_line_t m = intake[c].msg;
+        intake[c].valid = 1'b0;
+        if (m.op == SRSP_GRANTACK) grantack_taken(c, m);
+        else begin
+          bit wrote;
+          checked++;
+          snoop_checked(c, m, wrote);
+          if (wrote) begin
+            writes++;
+            write_trk  = int'(m.tag[TRK_W-1:0]);
+            write_core = c;
+          end
+        end
+      end else srsp_waits(c);
+      if (srsp_valid_d[c] && srsp_ready[c]) begin
+        intake[c].valid = 1'b1;
+        intake[c].msg = srsp_queue[c].pop_front();
+        intake[c].since = cycle;
+        intake[c].waited = 1'b0;
+        srsp_arrived(c, intake[c].msg);
+      end
+    end
+    check(checked <= 1, $sformatf("%0d snoop responses checked in one cycle", checked));
+    if (snp_data.wr_valid)
+      check(writes == 1 && int'(snp_data.wr_entry) == write_trk &&
+                int'(snp_data.wr_core) == write_core, $sformatf(
+            "snoop data write of core %0d into entry %0d, %s core %0d entry %0d",
+            snp_data.wr_core,
+            snp_data.wr_entry,
+            writes == 1 ? "the response with data that counted was from" : "no such response:",
+            write_core,
+            write_trk
+            ));
+    else
+      check(writes == 0, $sformatf(
+            "snoop response with data of core %0d counted for entry %0d without a write",
+            write_core,
+            write_trk
+            ));
+  endtask
+
+  // a completion line is read only after the last response of its entry has counted
+  task automatic check_snoop_reads();
+    if (snp_data.rd_valid) begin
+      int t = int'(snp_data.rd_entry);
+      check(lock[t].pending == '0, $sformatf(
+            "line of entry %0d read for its completion while cores %b have not answered",
+            t,
+            lock[t].pending
+            ));
+    end
+  endtask
+
+  task automatic start_request(input int t, input core_req_op_e op, input line_addr_t addr);
     req[t].active = 1'b1;
     req[t].op = op;
     req[t].addr = addr;
@@ -1082,61 +1409,155 @@ module tb;
     lock[t].pending = '0;
     lock[t].snooped = '0;
     lock[t].has_data = 1'b0;
-    alloc_queue[c].push_back(t);
+    evt_log[t].delete();
+    evt_owner_log[t].delete();
+    lookup_log[t].delete();
+    lookup_hit_log[t].delete();
+    decoy_seen[t] = 1'b0;
   endtask
 
-  // the entry's release record holds the request's line in the cycle the claim is seen
-  function automatic bit record_holds(input int t);
-    return (alloc.rel_main[t] && alloc.rel_addr[t] == req[t].addr) ||
-        (freed_due[t] == cycle + 1 && acked_addr[t] == req[t].addr);
-  endfunction
+  task automatic issue(input int c, input int id, input core_req_op_e op, input line_addr_t addr);
+    int t = entry(c, id);
+    port_req_t p;
+    check(!req[t].active && !port_pending[t], "testbench reused an active ID");
+    start_request(t, op, addr);
+    p.t = t;
+    p.op = op;
+    p.addr = addr;
+    p.follow = 1'b0;
+    port_queue[c].push_back(p);
+    port_pending[t] = 1'b1;
+  endtask
 
-  // ingress: one request a cycle per core claims its entry, then goes to its bank; a
-  // request for the line that its entry's release record holds waits
-  task automatic drive_alloc();
+  // ingress port register of each core: the request checks its entry's status in the same
+  // cycle, waits while the entry awaits its GrantAck or while the entry's release record holds
+  // the request's line, and is handed to the tracker otherwise
+  task automatic drive_ingress();
+    logic [NUM_CORES-1:0] valid;
+    core_req_t [NUM_CORES-1:0] request;
+    valid   = '0;
+    request = '0;
     for (int c = 0; c < NUM_CORES; c++) begin
-      alloc_valid_d[c] = 1'b0;
-      if (alloc_queue[c].size() > 0 && !record_holds(alloc_queue[c][0])) begin
-        int t = alloc_queue[c].pop_front();
-        pass_t pass = '0;
-        alloc_valid_d[c] = 1'b1;
-        alloc_req_d[c] = '{
-            core: core_t'(c),
-            id: txn_id_t'(t),
-            op: req[t].op,
-            addr: req[t].addr
-        };
-        pass.kind = PASS_REQ;
-        pass.addr = req[t].addr;
-        pass.trk = trk_idx_t'(t);
-        pass.op = req[t].op;
-        pass.rac = rac_idx_t'(t);
-        tb_queue[addr_bank(req[t].addr)].push_back(pass);
+      port_alloc[c] = 1'b0;
+      if (rst_n && reset_left == 0 && port_queue[c].size() > 0) begin
+        port_req_t p = port_queue[c][0];
+        if (alloc.busy[p.t])
+          check(alloc.await_ack[p.t], $sformatf(
+                "request on entry %0d finds it busy and not awaiting a GrantAck", p.t));
+        else if (!(alloc.rel_main[p.t] && alloc.rel_addr[p.t] == p.addr)) begin
+          port_alloc[c] = 1'b1;
+          valid[c] = 1'b1;
+          request[c] = '{core: core_t'(c), id: txn_id_t'(p.t), op: p.op, addr: p.addr};
+        end
       end
     end
-    alloc_valid_q <= alloc_valid_d;
-    alloc_req_q   <= alloc_req_d;
+    alloc.valid <= valid;
+    alloc.req <= request;
+  endtask
+
+  // requests handed over in the cycle that just ended go to their bank
+  task automatic allocations();
+    for (int c = 0; c < NUM_CORES; c++) begin
+      port_req_t p;
+      pass_t pass = '0;
+      if (!port_alloc[c]) continue;
+      p = port_queue[c].pop_front();
+      if (p.follow) begin
+        check(!req[p.t].active || req[p.t].acked, $sformatf(
+              "next request on entry %0d accepted before its GrantAck was taken", p.t));
+        start_request(p.t, p.op, p.addr);
+      end
+      port_pending[p.t] = 1'b0;
+      alloc_step[p.t] = cycle;
+      pass.kind = PASS_REQ;
+      pass.addr = p.addr;
+      pass.trk = trk_idx_t'(p.t);
+      pass.op = p.op;
+      pass.rac = rac_idx_t'(p.t);
+      tb_queue[addr_bank(p.addr)].push_back(pass);
+    end
+  endtask
+
+  // what the bank's P0 hands to P1 at the next edge, shown to the tracker's copy
+  task automatic drive_p1();
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      pass_t cand = '0;
+      bit have = 1'b0;
+      line_addr_t shown;
+      if (sel[b] == 1 && done_valid[b]) begin
+        cand = done_pass[b];
+        have = 1'b1;
+      end else if (sel[b] == 2 && replay_valid[b]) begin
+        cand = replay_pass[b];
+        have = 1'b1;
+      end else if (sel[b] == 3 && tb_queue[b].size() > 0) begin
+        cand = tb_queue[b][0];
+        have = 1'b1;
+      end
+      shown_valid[b] = have;
+      shown_pass[b] = cand;
+      // with nothing going in, p1_next_addr shows a waiting pass or any line
+      if (have) shown = cand.addr;
+      else if (done_valid[b]) shown = done_pass[b].addr;
+      else if (replay_valid[b]) shown = replay_pass[b].addr;
+      else if (tb_queue[b].size() > 0) shown = tb_queue[b][0].addr;
+      else shown = pool[urand(0, pool_size - 1)];
+      if (!p1_open[b] && p1_valid[b] && shown != p1[b].addr) begin
+        decoys++;
+        if (p1[b].kind == PASS_REQ) decoy_seen[p1[b].trk] = 1'b1;
+      end
+      p1_load_n[b] <= p1_open[b] && have;
+      p1_next_valid_n[b] <= p1_open[b] ? have : 1'b1;
+      p1_next_addr_n[b] <= shown;
+    end
   endtask
 
   function automatic bit id_free(input int c, input int id);
     int t = c * (1 << TXN_ID_W) + id;
-    return !req[t].active && !alloc.busy[t] && !alloc.await_ack[t];
+    return !req[t].active && !port_pending[t] && !alloc.busy[t] && !alloc.await_ack[t];
   endfunction
+
+  // a core has at most one request per line, counting one it will offer with a GrantAck
+  function automatic bit line_busy(input int c, input line_addr_t addr);
+    for (int k = 0; k < (1 << TXN_ID_W); k++) begin
+      int t = c * (1 << TXN_ID_W) + k;
+      if (req[t].active && req[t].addr == addr) return 1'b1;
+      if (follow_up[t] && follow_addr[t] == addr) return 1'b1;
+    end
+    for (int i = 0; i < port_queue[c].size(); i++) if (port_queue[c][i].addr == addr) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // the core offers its next request on the ID together with the GrantAck
+  task automatic plan_follow(input int t);
+    int c = int'(trk_core(t));
+    int i = urand(0, pool_size - 1);
+    bit other = 1'b0;
+    for (int k = 0; k < (1 << TXN_ID_W); k++) begin
+      int u = c * (1 << TXN_ID_W) + k;
+      if (u != t && req[u].active && req[u].addr == pool[i]) other = 1'b1;
+      if (u != t && follow_up[u] && follow_addr[u] == pool[i]) other = 1'b1;
+    end
+    for (int j = 0; j < port_queue[c].size(); j++) if (port_queue[c][j].addr == pool[i]) other = 1'b1;
+    if (other) return;
+    case (l1[c][i])
+      L1_I: follow_op[t] = (urand(0, 1) == 0) ? REQ_RDS : REQ_RDX;
+      L1_S: follow_op[t] = REQ_UPG;
+      default: return;
+    endcase
+    follow_up[t]   = 1'b1;
+    follow_addr[t] = pool[i];
+  endtask
 
   // random traffic
   task automatic random_issue();
     for (int c = 0; c < NUM_CORES; c++) begin
       int id = urand(0, (1 << TXN_ID_W) - 1);
       int i = urand(0, pool_size - 1);
-      bit line_busy = 1'b0;
       core_req_op_e op;
       if (urand(0, 99) >= 12 || !id_free(c, id)) continue;
       // one request per line and core, as an L1 with one miss per line
-      for (int k = 0; k < (1 << TXN_ID_W); k++) begin
-        int t = c * (1 << TXN_ID_W) + k;
-        if (req[t].active && req[t].addr == pool[i]) line_busy = 1'b1;
-      end
-      if (line_busy) continue;
+      if (line_busy(c, pool[i])) continue;
       case (l1[c][i])
         L1_I: op = (urand(0, 1) == 0) ? REQ_RDS : REQ_RDX;
         L1_S: op = REQ_UPG;
@@ -1202,11 +1623,8 @@ module tb;
   task automatic random_drop();
     for (int c = 0; c < NUM_CORES; c++) begin
       int i = urand(0, pool_size - 1);
-      bit pending = 1'b0;
-      for (int k = 0; k < (1 << TXN_ID_W); k++) begin
-        if (req[c*(1<<TXN_ID_W)+k].active && req[c*(1<<TXN_ID_W)+k].addr == pool[i]) pending = 1'b1;
-      end
-      if (urand(0, 999) < 5 && !pending && l1[c][i] inside {L1_S, L1_E}) l1[c][i] = L1_I;
+      if (urand(0, 999) < 5 && !line_busy(c, pool[i]) && l1[c][i] inside {L1_S, L1_E})
+        l1[c][i] = L1_I;
     end
   endtask
 
@@ -1214,21 +1632,26 @@ module tb;
   // hands its line on, never while it waits for its fill
   task automatic follow_records();
     for (int t = 0; t < NUM_TRK; t++) begin
+      // in the cycle a GrantAck is taken, ingress already sees its new record
+      bit taking = grantack_leaving(t);
       if (!record[t].active) begin
-        check(!alloc.rel_main[t], $sformatf("entry %0d shows a release record without a GrantAck", t
-              ));
+        if (!taking)
+          check(!alloc.rel_main[t], $sformatf(
+                "entry %0d shows a release record without a GrantAck", t));
         continue;
       end
       if (cycle == record[t].acked_at + 1)
         check(alloc.rel_main[t], $sformatf(
               "the GrantAck of entry %0d left no release record on line %h", t, record[t].addr));
-      if (!alloc.rel_main[t]) begin
+      if (!alloc.rel_main[t] || taking) begin
         int key = set_key(record[t].addr);
         int w = find_way(record[t].addr);
         check(!record[t].fill_wait, $sformatf(
               "release record of entry %0d handed line %h on before its fill", t, record[t].addr));
         if (w >= 0) way_freed[key][w] = cycle;
         record[t].active = 1'b0;
+        record_gone_addr[t] = record[t].addr;
+        record_gone_at[t] = cycle;
         continue;
       end
       check(
@@ -1295,14 +1718,16 @@ module tb;
 
   // one clock edge of every model
   task automatic step();
+    if (!after_reset) check_steady();
+    after_reset = 1'b0;
     follow_records();
+    judge_late_checks();
     rac_events();
+    check_snoop_reads();
+    srsp_intake();
 
-    // handshakes seen at this edge
+    // snoops taken at this edge
     for (int c = 0; c < NUM_CORES; c++) begin
-      if (srsp_valid_d[c] && srsp_ready[c]) begin
-        srsp_sent(c, srsp_queue[c].pop_front());
-      end
       if (snp_valid[c] && snp_ready_d[c]) answer_snoop(c, snp_msg[c]);
     end
     if (err.valid) begin
@@ -1336,6 +1761,8 @@ module tb;
         tb_queue[addr_bank(fwd[f].addr)].push_back(pass);
       end
     end
+
+    allocations();
 
     // scheduled actions
     for (int k = 0; k < actions.size(); k++) begin
@@ -1375,9 +1802,12 @@ module tb;
       evt_valid_d[b] <= e_valid;
       evt_d[b] <= e;
 
-      // P1 holds while an older pass of its set is in P2 or the event stage
-      p1_advance = p1_valid[b] && !(p2_valid[b] && same_set(p2[b].addr, p1[b].addr)) &&
-          !(evt_valid_d[b] && same_set(evt_d[b].addr, p1[b].addr));
+      // P1 holds while an older pass of its set is in P2, P3 or P4
+      p1_advance = p1_valid[b] && !set_busy(b, p1[b].addr);
+      p4_valid[b] = p3_valid[b];
+      p4_addr[b] = p3_addr[b];
+      p3_valid[b] = p2_valid[b];
+      p3_addr[b] = p2[b].addr;
       p2_valid[b] = p1_advance;
       if (p1_advance) begin
         p2[b] = p1[b];
@@ -1386,19 +1816,15 @@ module tb;
         p2_remote[b] = lk_remote[b];
         p2_mergeable[b] = lk_mergeable[b];
         p2_locked[b] = lk_locked[b];
-        if (lk_mergeable[b]) check(lk_remote[b] && lk_hit[b], "mergeable without a remote lock");
-        for (int t = 0; t < NUM_TRK; t++) begin
-          if (((lock[t].main && lock[t].addr == p1[b].addr) ||
-               (lock[t].victim && lock[t].victim_addr == p1[b].addr)) &&
-              cycle - lock_since[t] >= 3)
-            check(lk_hit[b], $sformatf(
-                  "lookup of line %h misses the lock of entry %0d", p1[b].addr, t));
-          if (record[t].active && record[t].addr == p1[b].addr && cycle - record[t].since >= 3)
-            check(lk_hit[b], $sformatf(
-                  "lookup of line %h misses the release record of entry %0d", p1[b].addr, t));
-        end
-        check_locked_ways(p1[b].addr, lk_locked[b]);
+        check_lookup(b);
       end
+
+      // a completion is chosen after the cycle its last response counted, and offered after that
+      if (done_valid[b] && (done_pass[b].kind == PASS_SNPDONE || done_pass[b].kind == PASS_EVICT))
+        check(cycle > count_step[done_pass[b].trk] + 1, $sformatf(
+              "completion pass of entry %0d offered in the cycle its last snoop response counted",
+              done_pass[b].trk
+              ));
 
       // P0 takes the source picked for this cycle
       if (sel[b] == 1 && done_valid[b]) begin
@@ -1412,6 +1838,9 @@ module tb;
         enter = 1'b1;
         if (entering.kind == PASS_FILL) fill_reg[b] = 1'b0;
       end
+      check(enter == shown_valid[b] && (!enter || (entering.kind == shown_pass[b].kind &&
+            entering.addr == shown_pass[b].addr && entering.trk == shown_pass[b].trk)), $sformatf(
+            "bank %0d took a pass into P1 other than the one it showed on p1_next_addr", b));
       if (!p1_valid[b] || p1_advance) begin
         p1_valid[b] = enter;
         if (enter) p1[b] = entering;
@@ -1423,7 +1852,7 @@ module tb;
 
       // pick next cycle's source: completions, then testbench passes, then replays
       sel[b] = 0;
-      if (!p1_valid[b] || urand(0, 3) != 0) begin
+      if (!p1_valid[b] || eager_sel || urand(0, 3) != 0) begin
         bit done_left = done_valid[b] && !(sel[b] == 1 && done_ready_d[b]);
         if (done_left && urand(0, 1) == 0) sel[b] = 1;
         else if (tb_queue[b].size() > 0 && tb_queue[b][0].kind != PASS_REQ && !fill_held(b))
@@ -1433,14 +1862,17 @@ module tb;
         else if (tb_queue[b].size() > 0 && !fill_held(b)) sel[b] = 3;
       end
       // a pass is taken only when P1 is free or moving on next cycle
-      if (p1_valid[b] && ((p2_valid[b] && same_set(
-              p2[b].addr, p1[b].addr
-          )) || (e_valid && same_set(
-              e.addr, p1[b].addr
-          ))))
-        sel[b] = 0;
+      p1_open[b] = !(p1_valid[b] && set_busy(b, p1[b].addr));
+      if (!p1_open[b]) sel[b] = 0;
       done_ready_d[b]   <= sel[b] == 1;
       replay_ready_d[b] <= sel[b] == 2;
+      if (reset_lookup >= 0 && p1_valid[b] && p1[b].kind == PASS_REQ &&
+          int'(p1[b].trk) == reset_lookup) begin
+        reset_request = 1'b1;
+        reset_bank = b;
+        reset_line = p1[b].addr;
+        reset_lookup = -1;
+      end
     end
 
     rac_step();
@@ -1472,7 +1904,6 @@ module tb;
 
     // cores: requests, responses, snoop backpressure
     if (issue_random) random_issue();
-    drive_alloc();
     if (fwd_random) random_forward();
     if (garbage_random) random_garbage();
     if (drop_random) random_drop();
@@ -1493,27 +1924,208 @@ module tb;
               GRANT_BOUND
               ));
       if (req[t].active && req[t].acked && !alloc.busy[t]) req[t].active = 1'b0;
-      // taken in the cycle after the GrantAck, so decoded from the one after that
-      if (follow_cycle[t] >= 0 && cycle == follow_cycle[t] + 2) begin
-        if (dut.entries[t].state != bd_trk_pkg::TRK_IDLE) follows_taken++;
-        else if (alloc.rel_main[t] && alloc.rel_addr[t] == req[t].addr) follows_held++;
-        else fail($sformatf("request on entry %0d not taken in the cycle after its GrantAck", t));
-        follow_cycle[t] = -1;
-      end
-      if (freed_due[t] == cycle) begin
-        check(!alloc.busy[t] && !alloc.await_ack[t], $sformatf(
-              "entry %0d not free in the cycle after its GrantAck", t));
-        freed_due[t] = -1;
+      if (alloc_step[t] == cycle - 1)
+        check(alloc.busy[t], $sformatf(
+              "entry %0d not busy in the cycle after its request was accepted", t));
+      // a request offered with the GrantAck is accepted in the cycle the GrantAck is taken,
+      // and the entry keeps the finished request's line in its release record
+      if (follow_check[t] == cycle) begin
+        if (alloc.busy[t]) begin
+          check(alloc.rel_main[t] && alloc.rel_addr[t] == take_line[t], $sformatf(
+                "entry %0d took its next request and lost the release record of line %h",
+                t,
+                take_line[t]
+                ));
+          follows_taken++;
+        end else if (alloc.rel_main[t] && alloc.rel_addr[t] == follow_line[t]) follows_held++;
+        else fail($sformatf("request on entry %0d not taken in the cycle its GrantAck was", t));
+        follow_check[t] = -1;
       end
     end
+  endtask
+
+  function automatic bit set_busy(input int b, input line_addr_t addr);
+    return (p2_valid[b] && same_set(p2[b].addr, addr)) || (p3_valid[b] && same_set(p3_addr[b], addr
+        )) || (p4_valid[b] && same_set(p4_addr[b], addr));
+  endfunction
+
+  // the lookup answers of the pass leaving P1
+  task automatic check_lookup(input int b);
+    line_addr_t addr = p1[b].addr;
+    if (lk_mergeable[b]) check(lk_remote[b] && lk_hit[b], "mergeable without a remote lock");
+    if (lk_hit[b])
+      check(holds(int'(lk_owner[b]), addr), $sformatf(
+            "lookup of line %h names entry %0d, which holds no lock on it", addr, lk_owner[b]));
+    if (p1[b].kind == PASS_REQ) begin
+      check(!(lk_hit[b] && lk_owner[b] == p1[b].trk), $sformatf(
+            "request of entry %0d finds its own entry holding line %h", p1[b].trk, addr));
+      lookup_log[p1[b].trk].push_back(cycle);
+      lookup_hit_log[p1[b].trk].push_back(lk_hit[b]);
+    end
+    for (int t = 0; t < NUM_TRK; t++) begin
+      if (((lock[t].main && lock[t].addr == addr) || (lock[t].victim && lock[t].victim_addr == addr
+          )) && cycle - lock_since[t] >= 3)
+        check(lk_hit[b], $sformatf("lookup of line %h misses the lock of entry %0d", addr, t));
+      if (victim_gone_addr[t] == addr && cycle <= victim_kept_until[t])
+        check(lk_hit[b], $sformatf(
+              "lookup of line %h misses the victim lock of entry %0d before stage B", addr, t));
+      if (record[t].active && record[t].addr == addr && cycle - record[t].since >= 3 && !lk_hit[b])
+        late(t, $sformatf("lookup of line %h misses the release record of entry %0d", addr, t));
+    end
+    check_locked_ways(addr, lk_locked[b]);
+  endtask
+
+  // every output of the tracker and the buffer comes from registers, so none may move after the
+  // inputs change at the falling edge
+  function automatic logic [SNP_CTL_W-1:0] snp_ctl_word();
+    return {
+      snp_data.wr_valid,
+      snp_data.wr_entry,
+      snp_data.wr_core,
+      snp_data.rd_valid,
+      snp_data.rd_entry,
+      snp_data.load_valid,
+      snp_data.load_bank,
+      snp_data.load_data
+    };
+  endfunction
+
+  task automatic sample_outputs();
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      done_valid_f[b] = done_valid[b];
+      done_pass_f[b] = done_pass[b];
+      replay_valid_f[b] = replay_valid[b];
+      replay_pass_f[b] = replay_pass[b];
+      lk_hit_f[b] = lk_hit[b];
+      lk_owner_f[b] = lk_owner[b];
+      lk_remote_f[b] = lk_remote[b];
+      lk_mergeable_f[b] = lk_mergeable[b];
+      lk_locked_f[b] = lk_locked[b];
+    end
+    for (int c = 0; c < NUM_CORES; c++) begin
+      snp_valid_f[c] = snp_valid[c];
+      snp_msg_f[c] = snp_msg[c];
+      srsp_ready_f[c] = srsp_ready[c];
+    end
+    busy_f = alloc.busy;
+    await_f = alloc.await_ack;
+    rel_main_f = alloc.rel_main;
+    rel_addr_f = alloc.rel_addr;
+    fwd_wake_f = wake.fwd_wake;
+    err_valid_f = err.valid;
+    err_rec_f = err.rec;
+    snp_ctl_f = snp_ctl_word();
+  endtask
+
+  task automatic check_steady();
+    string moved = "";
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (done_valid_f[b] !== done_valid[b] || done_pass_f[b] !== done_pass[b])
+        moved = {moved, $sformatf(" done[%0d]", b)};
+      if (replay_valid_f[b] !== replay_valid[b] || replay_pass_f[b] !== replay_pass[b])
+        moved = {moved, $sformatf(" replay[%0d]", b)};
+      if (lk_hit_f[b] !== lk_hit[b] || lk_owner_f[b] !== lk_owner[b] ||
+          lk_remote_f[b] !== lk_remote[b] || lk_mergeable_f[b] !== lk_mergeable[b] ||
+          lk_locked_f[b] !== lk_locked[b])
+        moved = {moved, $sformatf(" lookup[%0d]", b)};
+    end
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (snp_valid_f[c] !== snp_valid[c] || snp_msg_f[c] !== snp_msg[c])
+        moved = {moved, $sformatf(" snp[%0d]", c)};
+      if (srsp_ready_f[c] !== srsp_ready[c]) moved = {moved, $sformatf(" srsp[%0d].ready", c)};
+    end
+    if (busy_f !== alloc.busy || await_f !== alloc.await_ack || rel_main_f !== alloc.rel_main ||
+        rel_addr_f !== alloc.rel_addr)
+      moved = {moved, " alloc"};
+    if (fwd_wake_f !== wake.fwd_wake) moved = {moved, " fwd_wake"};
+    if (err_valid_f !== err.valid || (err.valid && err_rec_f !== err.rec)) moved = {moved, " err"};
+    if (snp_ctl_f !== snp_ctl_word()) moved = {moved, " snp_data"};
+    check(moved == "", $sformatf(
+          "outputs changed after the inputs did in the cycle before %0d:%s", cycle, moved));
   endtask
 
   always @(posedge clk) begin
     if (rst_n) begin
       step();
       cycle++;
-    end
+    end else if (reset_left > 0 || reset_edges > 0) check_reset_quiet();
   end
+
+  // from the second edge of a reset every entry is idle and nothing is offered
+  task automatic check_reset_quiet();
+    reset_edges++;
+    if (reset_edges < 2) return;
+    reset_quiet_checks++;
+    check(alloc.busy == '0 && alloc.await_ack == '0 && alloc.rel_main == '0, $sformatf(
+          "entries busy %h, awaiting %h, with records %h during a reset",
+          alloc.busy,
+          alloc.await_ack,
+          alloc.rel_main
+          ));
+    check(done_valid == '0 && replay_valid == '0 && snp_valid == '0,
+          "a pass or snoop offered during a reset");
+    for (int b = 0; b < NUM_BANKS; b++)
+      check(!lk_hit[b] && lk_locked[b] == '0, $sformatf(
+            "lookup of bank %0d reports a hold during a reset", b));
+  endtask
+
+  // every model back to its state after a reset
+  task automatic reset_model();
+    check(err_expect.size() == 0, "a reset came while error reports were still expected");
+    actions.delete();
+    late_checks.delete();
+    wbb.delete();
+    fill_complete.delete();
+    for (int c = 0; c < NUM_CORES; c++) begin
+      srsp_queue[c].delete();
+      port_queue[c].delete();
+      intake[c].valid = 1'b0;
+      port_alloc[c] = 1'b0;
+      hold_ack[c] = 1'b0;
+      hold_snoop[c] = 1'b0;
+      force_poison[c] = '0;
+    end
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      tb_queue[b].delete();
+      p1_valid[b] = 1'b0;
+      p1_open[b] = 1'b1;
+      p2_valid[b] = 1'b0;
+      p3_valid[b] = 1'b0;
+      p4_valid[b] = 1'b0;
+      sel[b] = 0;
+      shown_valid[b] = 1'b0;
+      fill_reg[b] = 1'b0;
+      hold_fill[b] = 1'b0;
+    end
+    lk_valid_d = '0;
+    evt_valid_d = '0;
+    done_ready_d = '0;
+    replay_ready_d = '0;
+    snp_ready_d = '0;
+    srsp_valid_d = '0;
+    wbb_retire_d = 1'b0;
+    rac_filling_d = '0;
+    rac_served_d = '0;
+    rac_merge_closed_d = '0;
+    for (int t = 0; t < NUM_TRK; t++) begin
+      req[t].active = 1'b0;
+      lock[t].main = 1'b0;
+      lock[t].victim = 1'b0;
+      lock[t].wait_merge = 1'b0;
+      lock[t].pending = '0;
+      record[t].active = 1'b0;
+      rac[t].active = 1'b0;
+      loaded[t].active = 1'b0;
+      follow_up[t] = 1'b0;
+      port_pending[t] = 1'b0;
+      follow_check[t] = -1;
+      victim_kept_until[t] = -1;
+      victim_gone_at[t] = -100000;
+      record_gone_at[t] = -100000;
+    end
+    for (int f = 0; f < NUM_FWD; f++) fwd[f].phase = FWD_IDLE;
+    clear_model();
+  endtask
 
   // scenario helpers
   task automatic wait_cycles(input int n);
@@ -1529,7 +2141,8 @@ module tb;
           busy = 1'b1;
       end
       for (int f = 0; f < NUM_FWD; f++) if (fwd[f].phase != FWD_IDLE) busy = 1'b1;
-      for (int c = 0; c < NUM_CORES; c++) if (srsp_queue[c].size() > 0) busy = 1'b1;
+      for (int c = 0; c < NUM_CORES; c++)
+      if (srsp_queue[c].size() > 0 || intake[c].valid || port_queue[c].size() > 0) busy = 1'b1;
       if (!busy && actions.size() == 0 && wbb.size() == 0) return;
       @(posedge clk);
       n++;
@@ -1667,7 +2280,9 @@ module tb;
     line_addr_t c = pool[8];
     int t = entry(5, 6);
     int w = entry(6, 6);
-    $display("tb: a GrantAck frees its entry for the next request in the next cycle");
+    int taken = follows_taken;
+    int held = follows_held;
+    $display("tb: a GrantAck frees its entry for the next request in the cycle it is taken");
     clear_model();
     set_line(a, CL_E, 8'b0000_0000, 1'b0, 0);
     set_line(b, CL_E, 8'b0000_0000, 1'b0, 0);
@@ -1685,7 +2300,7 @@ module tb;
     follow_op[t]   = REQ_RDX;
     follow_addr[t] = b;
     release_ack(5);
-    while (follows_taken == 0) @(posedge clk);
+    while (follows_taken == taken) @(posedge clk);
     wait_granted(t, 500);
     check(req[t].addr == b, "follow-up request lost its line");
     hold_ack[5] = 1'b0;
@@ -1706,10 +2321,10 @@ module tb;
     release_ack(5);
     hold_ack[5] = 1'b0;
     wait_idle(3000);
-    check(follows_taken == 1 && follows_held == 1, $sformatf(
+    check(follows_taken == taken + 1 && follows_held == held + 1, $sformatf(
           "follow-up requests: %0d taken at once, %0d held, expected one each",
-          follows_taken,
-          follows_held
+          follows_taken - taken,
+          follows_held - held
           ));
   endtask
 
@@ -2040,6 +2655,390 @@ module tb;
           "the writer was not served after the fill");
   endtask
 
+  // the answer that a core keeps back while its snoops are held
+  function automatic int held_answer(input int c);
+    foreach (actions[i]) begin
+      if (actions[i].kind == ACT_SRSP && actions[i].core == c && actions[i].due > cycle + 100000 &&
+          actions[i].msg.op != SRSP_GRANTACK)
+        return i;
+    end
+    return -1;
+  endfunction
+
+  task automatic wait_answer(input int c, input int limit);
+    int n = 0;
+    while (held_answer(c) < 0) begin
+      @(posedge clk);
+      n++;
+      if (n > limit) fail($sformatf("core %0d was not snooped", c));
+    end
+  endtask
+
+  // the request that entry t took with its GrantAck is granted on the given line
+  task automatic wait_next_granted(input int t, input line_addr_t addr, input int limit);
+    int n = 0;
+    while (!(req[t].active && req[t].addr == addr && req[t].granted)) begin
+      @(posedge clk);
+      n++;
+      if (n > limit) fail($sformatf("the next request of entry %0d on line %h was not granted", t,
+                                    addr));
+    end
+  endtask
+
+  task automatic case_release_by_event();
+    int seen[int];
+    string offsets = "";
+    $display("tb: lookups of a victim line around the release of its victim lock");
+    for (int trial = 0; trial < 14; trial++) begin
+      line_addr_t n = line_in(1, 40 + trial, 500);
+      line_addr_t v = line_in(1, 40 + trial, 501);
+      line_addr_t u = line_in(1, 40 + trial, 502);
+      int id = trial % 8;
+      int x = entry(0, id);
+      int y = entry(2, id);
+      clear_model();
+      pool[9]  = n;
+      pool[10] = v;
+      pool[11] = u;
+      set_line(v, CL_S, 8'b0000_0010, 1'b0, 0);
+      set_line(u, CL_E, '0, 1'b0, 1);
+      hold_snoop[1] = 1'b1;
+      @(posedge clk);
+      issue(0, id, REQ_RDX, n);
+      wait_answer(1, 300);
+      check(lock[x].victim && lock[x].victim_addr == v, "the miss did not lock its victim");
+      release_snoop(1);
+      wait_cycles(trial);
+      issue(2, id, REQ_RDS, v);
+      wait_granted(y, 1500);
+      wait_idle(3000);
+      check(lookup_log[y].size() > 0, "the victim line was never looked up");
+      // offset of the first lookup from the cycle in which EVT_EVICT_DONE is seen
+      seen[int'(lookup_log[y][0]-1-evict_step[x])]++;
+    end
+    foreach (seen[k]) offsets = {offsets, $sformatf(" %0d", k)};
+    $display("tb: first lookups at%s cycles from the event", offsets);
+    // stage S is two cycles after the event and stage B three
+    check(seen.exists(2) && seen.exists(3), $sformatf(
+          "no lookup of the victim line in stage S or B of its release, only at%s", offsets));
+  endtask
+
+  task automatic case_p1_hold();
+    line_addr_t a = line_in(0, 5, 610);
+    line_addr_t near = line_in(0, 5, 611);
+    line_addr_t far = line_in(0, 9, 612);
+    line_addr_t e = line_in(0, 7, 613);
+    line_addr_t f = line_in(0, 7, 614);
+    int x = entry(0, 4);
+    int y = entry(3, 4);
+    int y2 = entry(3, 5);
+    $display("tb: a P1 hold while the bank shows another line on p1_next_addr");
+    clear_model();
+    pool[6] = a;
+    pool[7] = near;
+    pool[8] = far;
+    pool[9] = e;
+    pool[10] = f;
+    set_line(a, CL_E, '0, 1'b0, 0);
+    set_line(near, CL_E, '0, 1'b0, 1);
+    set_line(far, CL_E, '0, 1'b0, 0);
+    set_line(e, CL_E, '0, 1'b0, 0);
+    set_line(f, CL_E, '0, 1'b0, 1);
+    hold_ack[0] = 1'b1;
+    eager_sel = 1'b1;
+    @(posedge clk);
+    issue(0, 4, REQ_RDX, a);
+    wait_granted(x, 500);
+    wait_cycles(8);
+
+    // held in P1 on a locked line while a free line is shown
+    issue(2, 4, REQ_RDS, near);
+    issue(3, 4, REQ_RDS, a);
+    issue(4, 4, REQ_RDS, far);
+    wait_cycles(30);
+    check(decoy_seen[y], $sformatf(
+          "P1 was never held with the request of entry %0d while another line was shown", y));
+    check(evt_log[y].size() > 0 && evt_log[y][0] == EVT_WAIT && evt_owner_log[y][0] == x &&
+              !req[y].granted, $sformatf(
+          "the request of entry %0d held in P1 on line %h did not wait for entry %0d", y, a, x));
+
+    // held in P1 on a free line while a locked line is shown
+    issue(2, 5, REQ_RDS, e);
+    issue(3, 5, REQ_RDS, f);
+    issue(4, 5, REQ_RDS, a);
+    wait_cycles(30);
+    check(decoy_seen[y2], $sformatf(
+          "P1 was never held with the request of entry %0d while another line was shown", y2));
+    check(evt_log[y2].size() > 0 && evt_log[y2][0] == EVT_GRANT, $sformatf(
+          "the request of entry %0d held in P1 on free line %h was not granted at once", y2, f));
+    eager_sel = 1'b0;
+    release_ack(0);
+    wait_idle(3000);
+  endtask
+
+  task automatic case_reset_in_p1();
+    line_addr_t a = line_in(2, 30, 900);
+    int x = entry(0, 1);
+    int y = entry(3, 1);
+    int z = entry(5, 2);
+    int w = entry(6, 2);
+    int quiet = reset_quiet_checks;
+    $display("tb: a reset with a lookup in P1");
+    clear_model();
+    pool[9] = a;
+    set_line(a, CL_E, '0, 1'b0, 0);
+    hold_ack[0] = 1'b1;
+    @(posedge clk);
+    issue(0, 1, REQ_RDX, a);
+    wait_granted(x, 500);
+    wait_cycles(5);
+    reset_owner  = x;
+    reset_lookup = y;
+    issue(3, 1, REQ_RDS, a);
+    while (rst_n) @(posedge clk);
+
+    // the models were cleared with the design; the line starts afresh
+    set_line(a, CL_E, '0, 1'b0, 0);
+    while (!rst_n) @(posedge clk);
+    check(reset_quiet_checks >= quiet + RESET_CYCLES - 1, "the reset was not checked");
+    hold_ack[5] = 1'b1;
+    issue(5, 2, REQ_RDX, a);
+    wait_cycles(1);
+    issue(6, 2, REQ_RDS, a);
+    wait_granted(z, 300);
+    wait_cycles(20);
+    check(lookup_hit_log[z].size() > 0 && !lookup_hit_log[z][0] && evt_log[z][0] == EVT_GRANT,
+          $sformatf("the first request after the reset did not find line %h free", a));
+    check(evt_log[w].size() > 0 && evt_log[w][0] == EVT_WAIT && evt_owner_log[w][0] == z &&
+              !req[w].granted, $sformatf(
+          "a lookup after the reset missed the lock of entry %0d on line %h", z, a));
+    release_ack(5);
+    wait_idle(2000);
+  endtask
+
+  task automatic case_snoop_data_race();
+    int waited = data_waits;
+    int completed = data_completions;
+    $display("tb: snoop responses with data against the choice of the completion pass");
+    for (int trial = 0; trial < 6; trial++) begin
+      line_addr_t d = line_in(1, 80 + trial, 800);
+      line_addr_t s = line_in(2, 80 + trial, 801);
+      int x = entry(0, trial);
+      int k;
+      clear_model();
+      pool[10] = d;
+      pool[11] = s;
+      set_line(d, CL_M, 8'b0000_0010, 1'b1, 0);
+      set_line(s, CL_S, 8'b0000_1100, 1'b0, 0);
+      hold_snoop[1] = 1'b1;
+      hold_snoop[2] = 1'b1;
+      hold_snoop[3] = 1'b1;
+      @(posedge clk);
+      issue(0, trial, REQ_RDX, d);
+      issue(4, trial, REQ_RDX, s);
+      wait_answer(1, 300);
+      wait_answer(2, 300);
+      wait_answer(3, 300);
+      // the three responses in one cycle, or the one with data up to two cycles later
+      for (int c = 1; c <= 3; c++) begin
+        k = held_answer(c);
+        actions[k].due = cycle + 1 + ((c == 1) ? trial % 3 : 0);
+        hold_snoop[c] = 1'b0;
+      end
+      wait_granted(x, 500);
+      wait_granted(entry(4, trial), 500);
+      wait_idle(3000);
+    end
+    check(data_completions == completed + 6, $sformatf(
+          "expected six snoop completions with data, saw %0d", data_completions - completed));
+    check(data_waits > waited, "no snoop response with data waited in the intake register");
+
+    // a second response with data of the same core, checked in the cycle after the first counted
+    begin
+      line_addr_t d = line_in(1, 90, 810);
+      int x = entry(0, 7);
+      int k;
+      srsp_line_t again;
+      clear_model();
+      pool[10] = d;
+      set_line(d, CL_M, 8'b0000_0010, 1'b1, 0);
+      hold_snoop[1] = 1'b1;
+      @(posedge clk);
+      issue(0, 7, REQ_RDX, d);
+      wait_answer(1, 300);
+      k = held_answer(1);
+      again = actions[k].msg;
+      again.data = ~again.data;
+      again.poison = 2'b11;
+      actions[k].due = cycle + 1;
+      schedule_srsp(1, again, 1);
+      expect_error(SYN_SNP_NOT_PENDING, 1, d);
+      hold_snoop[1] = 1'b0;
+      wait_granted(x, 500);
+      check(reported_step[x] == count_step[x] + 1, $sformatf(
+            "the second response was checked at %0d, the first counted at %0d",
+            reported_step[x],
+            count_step[x]
+            ));
+      wait_idle(2000);
+    end
+  endtask
+
+  task automatic case_poisoned_snoop();
+    line_addr_t d = line_in(1, 100, 820);
+    line_addr_t n = line_in(2, 100, 821);
+    line_addr_t v = line_in(2, 100, 822);
+    line_addr_t u = line_in(2, 100, 823);
+    int poisoned = poisoned_completions;
+    $display("tb: poisoned snoop responses reach the completion and the eviction");
+    clear_model();
+    pool[8] = d;
+    pool[9] = n;
+    pool[10] = v;
+    pool[11] = u;
+    set_line(d, CL_M, 8'b0000_0010, 1'b1, 0);
+    set_line(v, CL_M, 8'b0000_0100, 1'b1, 0);
+    set_line(u, CL_E, '0, 1'b0, 1);
+    force_poison[1] = 2'b10;
+    force_poison[2] = 2'b01;
+    @(posedge clk);
+    issue(0, 6, REQ_RDX, d);
+    issue(3, 6, REQ_RDX, n);
+    wait_idle(3000);
+    force_poison[1] = '0;
+    force_poison[2] = '0;
+    check(poisoned_completions == poisoned + 2, $sformatf(
+          "expected a poisoned snoop completion and a poisoned eviction, saw %0d",
+          poisoned_completions - poisoned
+          ));
+  endtask
+
+  task automatic case_handon_meets_request();
+    int seen[int];
+    string offsets = "";
+    $display("tb: new requests for a line around the hand-on of its release record");
+    for (int trial = 0; trial < 16; trial++) begin
+      line_addr_t a = line_in(3, 60 + trial, 700 + trial);
+      int id = trial % 8;
+      int x = entry(0, id);
+      int w = entry(1, id);
+      int z = entry(2, id);
+      clear_model();
+      pool[11] = a;
+      set_line(a, CL_E, '0, 1'b0, 0);
+      hold_ack[0] = 1'b1;
+      @(posedge clk);
+      issue(0, id, REQ_RDX, a);
+      wait_granted(x, 500);
+      issue(1, id, REQ_RDX, a);
+      wait_cycles(12);
+      release_ack(0);
+      hold_ack[0] = 1'b0;
+      wait_cycles(trial % 8);
+      issue(2, id, REQ_RDX, a);
+      wait_granted(w, 800);
+      wait_granted(z, 800);
+      wait_idle(3000);
+      check(lookup_log[z].size() > 0, "the new request was never looked up");
+      // offset of its first lookup from the hand-on cycle, the last with rel_main set
+      seen[int'(lookup_log[z][0]-record_gone_at[x]+1)]++;
+    end
+    foreach (seen[k]) offsets = {offsets, $sformatf(" %0d", k)};
+    $display("tb: first lookups at%s cycles from the hand-on", offsets);
+    // a lookup in stages A and S, whose wait reaches the tracker in stage B or later, and one
+    // in stage B
+    check(seen.exists(-2) && seen.exists(-1) && seen.exists(0), $sformatf(
+          "no new request looked up in stage A, S or B of the hand-on, only at%s", offsets));
+  endtask
+
+  task automatic case_ack_with_request();
+    line_addr_t a = line_in(0, 120, 830);
+    line_addr_t b = line_in(1, 120, 831);
+    line_addr_t c = line_in(2, 121, 832);
+    line_addr_t d = line_in(3, 122, 833);
+    line_addr_t e = line_in(0, 122, 834);
+    int x = entry(5, 3);
+    int w = entry(6, 3);
+    int x2 = entry(5, 4);
+    int x3 = entry(5, 5);
+    int taken = follows_taken;
+    int held = follows_held;
+    int waits = grantack_waits;
+    int n;
+    $display("tb: a GrantAck taken from the intake register as its entry takes the next request");
+    clear_model();
+    pool[7] = a;
+    pool[8] = b;
+    pool[9] = c;
+    pool[10] = d;
+    pool[11] = e;
+    set_line(a, CL_E, '0, 1'b0, 0);
+    set_line(b, CL_E, '0, 1'b0, 0);
+    set_line(c, CL_S, 8'b1000_0000, 1'b0, 0);
+    set_line(e, CL_E, '0, 1'b0, 0);
+
+    // on another line: taken in the cycle of the GrantAck, and the record keeps line a
+    hold_ack[5] = 1'b1;
+    @(posedge clk);
+    issue(5, 3, REQ_RDS, a);
+    wait_granted(x, 500);
+    issue(6, 3, REQ_RDX, a);
+    wait_cycles(10);
+    follow_up[x] = 1'b1;
+    follow_op[x] = REQ_RDX;
+    follow_addr[x] = b;
+    release_ack(5);
+    hold_ack[5] = 1'b0;
+    n = 0;
+    while (follows_taken == taken) begin
+      @(posedge clk);
+      n++;
+      if (n > 100) fail("the GrantAck with a request on another line was never taken");
+    end
+    wait_next_granted(x, b, 500);
+    wait_granted(w, 500);
+    wait_idle(2000);
+
+    // on the same line: held in the port register until the release record clears
+    hold_ack[5] = 1'b1;
+    issue(5, 4, REQ_RDS, c);
+    wait_granted(x2, 500);
+    follow_up[x2] = 1'b1;
+    follow_op[x2] = REQ_UPG;
+    follow_addr[x2] = c;
+    release_ack(5);
+    hold_ack[5] = 1'b0;
+    n = 0;
+    while (follows_held == held) begin
+      @(posedge clk);
+      n++;
+      if (n > 100) fail("the GrantAck with a request on the same line was never taken");
+    end
+    wait_next_granted(x2, c, 500);
+    check(lookup_hit_log[x2].size() > 0 && !lookup_hit_log[x2][0], $sformatf(
+          "the upgrade of entry %0d found line %h held after its release record cleared", x2, c));
+    wait_idle(2000);
+
+    // the next request's GrantAck waits in the intake register behind the record of line d,
+    // which waits for its fill
+    hold_fill[addr_bank(d)] = 1'b1;
+    follow_up[x3] = 1'b1;
+    follow_op[x3] = REQ_RDX;
+    follow_addr[x3] = e;
+    issue_miss(5, 5, REQ_RDS, d, 10);
+    wait_next_granted(x3, e, 800);
+    wait_cycles(20);
+    check(grantack_waits > waits && intake[5].valid && intake[5].msg.op == SRSP_GRANTACK &&
+              !req[x3].acked && record[x3].active && record[x3].addr == d, $sformatf(
+          "the GrantAck of entry %0d on line %h did not wait behind the release record of %h",
+          x3,
+          e,
+          d
+          ));
+    hold_fill[addr_bank(d)] = 1'b0;
+    wait_idle(3000);
+  endtask
+
   task automatic case_random(input int length);
     $display("tb: random races for %0d cycles", length);
     clear_model();
@@ -2055,11 +3054,13 @@ module tb;
     fwd_random = 1'b1;
     garbage_random = 1'b1;
     drop_random = 1'b1;
+    follow_random = 1'b1;
     wait_cycles(length);
     issue_random = 1'b0;
     fwd_random = 1'b0;
     garbage_random = 1'b0;
     drop_random = 1'b0;
+    follow_random = 1'b0;
     wait_idle(20000);
   endtask
 
@@ -2073,50 +3074,38 @@ module tb;
     // the first failure stops the run, so the state printed at the end is the state it saw
     error_limit = 1;
     rst_n = 1'b0;
-    wbb_retire_d = 1'b0;
     wbb_retire_addr_d = '0;
-    rac_filling_d = '0;
-    rac_served_d = '0;
-    rac_merge_closed_d = '0;
     fill_serial = 0;
-    alloc_valid_q = '0;
-    alloc_req_q = '0;
-    lk_valid_d = '0;
-    evt_valid_d = '0;
-    done_ready_d = '0;
-    replay_ready_d = '0;
-    snp_ready_d = '0;
-    srsp_valid_d = '0;
-    p1_valid = '0;
-    p2_valid = '0;
+    reset_lookup = -1;
+    reset_request = 1'b0;
+    reset_left = 0;
+    reset_edges = 0;
+    after_reset = 1'b1;
+    eager_sel = 1'b0;
+    follow_random = 1'b0;
     for (int b = 0; b < NUM_BANKS; b++) begin
-      sel[b] = 0;
-      fill_reg[b] = 1'b0;
       lk_addr_d[b] = '0;
       evt_d[b] = '0;
+      p1_load_n[b] = 1'b0;
+      p1_next_valid_n[b] = 1'b0;
+      p1_next_addr_n[b] = '0;
     end
-    for (int c = 0; c < NUM_CORES; c++) begin
-      srsp_d[c] = '0;
-      hold_ack[c] = 1'b0;
-      hold_snoop[c] = 1'b0;
-    end
-    for (int b = 0; b < NUM_BANKS; b++) hold_fill[b] = 1'b0;
-    for (int f = 0; f < NUM_FWD; f++) fwd[f].phase = FWD_IDLE;
+    for (int c = 0; c < NUM_CORES; c++) srsp_d[c] = '0;
     for (int t = 0; t < NUM_TRK; t++) begin
-      freed_due[t] = -1;
-      record[t].active = 1'b0;
-      rac[t].active = 1'b0;
-      loaded[t].active = 1'b0;
-      follow_up[t] = 1'b0;
-      follow_cycle[t] = -1;
+      decoy_seen[t] = 1'b0;
+      count_step[t] = -100;
+      reported_step[t] = -100;
+      take_step[t] = -100;
+      alloc_step[t] = -100;
+      evict_step[t] = -100;
     end
+    reset_model();
     follows_taken = 0;
     follows_held = 0;
     ack_delay_max = 6;
     snoop_delay_max = 6;
     pool_size = POOL;
     for (int i = 0; i < POOL; i++) pool[i] = line_in(i % NUM_BANKS, 20 + i, 40 + i);
-    clear_model();
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
     @(posedge clk);
@@ -2125,6 +3114,13 @@ module tb;
     if ($value$plusargs("case=%s", only)) begin
       case (only)
         "grantack_before_data": case_grantack_before_data();
+        "release_by_event": case_release_by_event();
+        "p1_hold": case_p1_hold();
+        "reset_in_p1": case_reset_in_p1();
+        "snoop_data_race": case_snoop_data_race();
+        "poisoned_snoop": case_poisoned_snoop();
+        "handon_meets_request": case_handon_meets_request();
+        "ack_with_request": case_ack_with_request();
         default: fail($sformatf("no case %s", only));
       endcase
     end else begin
@@ -2139,6 +3135,13 @@ module tb;
       case_forward_missing_owner();
       case_ack_frees_entry();
       case_acks_before_fill();
+      case_release_by_event();
+      case_p1_hold();
+      case_reset_in_p1();
+      case_snoop_data_race();
+      case_poisoned_snoop();
+      case_handon_meets_request();
+      case_ack_with_request();
       case_random(30000);
     end
 
@@ -2151,6 +3154,13 @@ module tb;
     $display("tb: refused merges %0d, readers served %0d, GrantAcks before the fill %0d",
              merges_refused, reader_serves, early_acks);
     $display("tb: misses that met a locked way %0d", locked_victims);
+    $display("tb: requests taken with their GrantAck %0d, held by the record %0d", follows_taken,
+             follows_held);
+    $display(
+        "tb: completions with data %0d, poisoned %0d, intake waits %0d data and %0d GrantAck",
+        data_completions, poisoned_completions, data_waits, grantack_waits);
+    $display("tb: P1 holds with another line shown %0d, lookups in a hand-on cycle %0d", decoys,
+             handon_lookups);
     finish("tracker");
   end
 

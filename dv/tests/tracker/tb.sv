@@ -208,8 +208,6 @@ module tb;
   line_addr_t lk_addr_d[NUM_BANKS];
   logic [NUM_BANKS-1:0] evt_valid_d;
   bank_evt_t evt_d[NUM_BANKS];
-  logic [NUM_BANKS-1:0] done_ready_d;
-  logic [NUM_BANKS-1:0] replay_ready_d;
   logic [NUM_CORES-1:0] snp_ready_d;
   logic [NUM_CORES-1:0] srsp_valid_d;
   srsp_line_t srsp_d[NUM_CORES];
@@ -432,8 +430,6 @@ module tb;
     lk_addr_n <= lk_addr_d;
     evt_valid_n <= evt_valid_d;
     evt_n <= evt_d;
-    done_ready_n <= done_ready_d;
-    replay_ready_n <= replay_ready_d;
     snp_ready_n <= snp_ready_d;
     srsp_valid_n <= srsp_valid_d;
     srsp_n <= srsp_d;
@@ -854,9 +850,11 @@ module tb;
   endfunction
 
   // a lookup may name entry t as the holder of a line while the testbench has it held, or for a
-  // few cycles after; a victim lock goes only when its release engine gets to it
+  // few cycles after; a victim lock goes only when its release engine gets to it, and a waiter
+  // that a release engine handed the line on to holds it until its replay
   function automatic bit holds(input int t, input line_addr_t addr);
     if ((lock[t].main || lock[t].wait_merge) && lock[t].addr == addr) return 1'b1;
+    if (req[t].active && !req[t].granted && req[t].addr == addr) return 1'b1;
     if (lock[t].victim && lock[t].victim_addr == addr) return 1'b1;
     if (record[t].active && record[t].addr == addr) return 1'b1;
     if (victim_gone_addr[t] == addr && cycle - victim_gone_at[t] <= VICTIM_SLACK) return 1'b1;
@@ -1259,7 +1257,7 @@ module tb;
   task automatic grantack_taken(input int c, input srsp_line_t m);
     int t = int'({m.core, m.id});
     if (!grantack_due(t, m)) begin
-      if (req[t].active && !req[t].acked)
+      if (req[t].active && !req[t].acked && !port_pending[t])
         check(alloc.busy[t], $sformatf("a GrantAck that entry %0d could not take freed it", t));
       return;
     end
@@ -1478,12 +1476,27 @@ module tb;
     end
   endtask
 
-  // what the bank's P0 hands to P1 at the next edge, shown to the tracker's copy
+  // P0 picks among the passes offered in this cycle and shows the one entering P1 at the next
+  // edge to the tracker's copy
   task automatic drive_p1();
     for (int b = 0; b < NUM_BANKS; b++) begin
       pass_t cand = '0;
       bit have = 1'b0;
       line_addr_t shown;
+
+      // completions, then testbench passes, then replays
+      sel[b] = 0;
+      if (p1_open[b] && (!p1_valid[b] || eager_sel || urand(0, 3) != 0)) begin
+        if (done_valid[b] && urand(0, 1) == 0) sel[b] = 1;
+        else if (tb_queue[b].size() > 0 && tb_queue[b][0].kind != PASS_REQ && !fill_held(b))
+          sel[b] = 3;
+        else if (done_valid[b]) sel[b] = 1;
+        else if (replay_valid[b] && urand(0, 2) != 0) sel[b] = 2;
+        else if (tb_queue[b].size() > 0 && !fill_held(b)) sel[b] = 3;
+      end
+      done_ready_n[b]   <= sel[b] == 1;
+      replay_ready_n[b] <= sel[b] == 2;
+
       if (sel[b] == 1 && done_valid[b]) begin
         cand = done_pass[b];
         have = 1'b1;
@@ -1850,22 +1863,8 @@ module tb;
       lk_valid_d[b] <= p1_valid[b];
       lk_addr_d[b]  <= p1[b].addr;
 
-      // pick next cycle's source: completions, then testbench passes, then replays
-      sel[b] = 0;
-      if (!p1_valid[b] || eager_sel || urand(0, 3) != 0) begin
-        bit done_left = done_valid[b] && !(sel[b] == 1 && done_ready_d[b]);
-        if (done_left && urand(0, 1) == 0) sel[b] = 1;
-        else if (tb_queue[b].size() > 0 && tb_queue[b][0].kind != PASS_REQ && !fill_held(b))
-          sel[b] = 3;
-        else if (done_left) sel[b] = 1;
-        else if (replay_valid[b] && urand(0, 2) != 0) sel[b] = 2;
-        else if (tb_queue[b].size() > 0 && !fill_held(b)) sel[b] = 3;
-      end
       // a pass is taken only when P1 is free or moving on next cycle
       p1_open[b] = !(p1_valid[b] && set_busy(b, p1[b].addr));
-      if (!p1_open[b]) sel[b] = 0;
-      done_ready_d[b]   <= sel[b] == 1;
-      replay_ready_d[b] <= sel[b] == 2;
       if (reset_lookup >= 0 && p1_valid[b] && p1[b].kind == PASS_REQ &&
           int'(p1[b].trk) == reset_lookup) begin
         reset_request = 1'b1;
@@ -1957,8 +1956,9 @@ module tb;
       check(holds(int'(lk_owner[b]), addr), $sformatf(
             "lookup of line %h names entry %0d, which holds no lock on it", addr, lk_owner[b]));
     if (p1[b].kind == PASS_REQ) begin
-      check(!(lk_hit[b] && lk_owner[b] == p1[b].trk), $sformatf(
-            "request of entry %0d finds its own entry holding line %h", p1[b].trk, addr));
+      if (!p1[b].replay)
+        check(!(lk_hit[b] && lk_owner[b] == p1[b].trk), $sformatf(
+              "request of entry %0d finds its own entry holding line %h", p1[b].trk, addr));
       lookup_log[p1[b].trk].push_back(cycle);
       lookup_hit_log[p1[b].trk].push_back(lk_hit[b]);
     end
@@ -2099,8 +2099,6 @@ module tb;
     end
     lk_valid_d = '0;
     evt_valid_d = '0;
-    done_ready_d = '0;
-    replay_ready_d = '0;
     snp_ready_d = '0;
     srsp_valid_d = '0;
     wbb_retire_d = 1'b0;

@@ -267,7 +267,7 @@ module tb;
     assign lk_locked[b] = lookup[b].trk_locked_ways;
     assign evt[b].valid = evt_valid_n[b];
     assign evt[b].evt = evt_n[b];
-    // as at the top: completions with the buffer's line, replays with none
+    // passes joined to their lines as at the top
     assign done_valid[b] = done[b].valid;
     assign done_pass[b] = join_pass(done[b].pass, snp_line[b]);
     assign done[b].ready = done_ready_n[b];
@@ -850,8 +850,8 @@ module tb;
   endfunction
 
   // a lookup may name entry t as the holder of a line while the testbench has it held, or for a
-  // few cycles after; a victim lock goes only when its release engine gets to it, and a waiter
-  // that a release engine handed the line on to holds it until its replay
+  // few cycles after. A victim lock goes only when its release engine gets to it, and a waiter
+  // that was handed the line holds it until its replay.
   function automatic bit holds(input int t, input line_addr_t addr);
     if ((lock[t].main || lock[t].wait_merge) && lock[t].addr == addr) return 1'b1;
     if (req[t].active && !req[t].granted && req[t].addr == addr) return 1'b1;
@@ -862,7 +862,7 @@ module tb;
     return 1'b0;
   endfunction
 
-  // a release record counts as released in the hand-on cycle, so a lookup that misses it is
+  // a release record counts as released in its hand-on cycle, so a lookup that misses it is
   // wrong only if the record is still there in the next cycle
   task automatic late(input int t, input string what);
     late_check_t x;
@@ -1253,7 +1253,7 @@ module tb;
     end
   endtask
 
-  // a GrantAck taken from the intake register: ingress sees the entry free in that cycle
+  // a GrantAck taken from the intake register, as ingress sees it in the same cycle
   task automatic grantack_taken(input int c, input srsp_line_t m);
     int t = int'({m.core, m.id});
     if (!grantack_due(t, m)) begin
@@ -1292,7 +1292,7 @@ module tb;
     end
   endtask
 
-  // a snoop response checked from the intake register; wrote is set when its line is kept
+  // a snoop response checked from the intake register
   task automatic snoop_checked(input int c, input srsp_line_t m, output bit wrote);
     int t = int'(m.tag[TRK_W-1:0]);
     line_addr_t target = lock[t].victim ? lock[t].victim_addr : lock[t].addr;
@@ -1427,9 +1427,9 @@ module tb;
     port_pending[t] = 1'b1;
   endtask
 
-  // ingress port register of each core: the request checks its entry's status in the same
-  // cycle, waits while the entry awaits its GrantAck or while the entry's release record holds
-  // the request's line, and is handed to the tracker otherwise
+  // ingress port register of each core, checked against the entry's status in the same cycle.
+  // A request waits there while its entry awaits a GrantAck or while the entry's release record
+  // holds the request's line.
   task automatic drive_ingress();
     logic [NUM_CORES-1:0] valid;
     core_req_t [NUM_CORES-1:0] request;
@@ -2687,7 +2687,7 @@ module tb;
     int seen[int];
     string offsets = "";
     $display("tb: lookups of a victim line around the release of its victim lock");
-    for (int trial = 0; trial < 14; trial++) begin
+    for (int trial = 0; trial < 48 && !(seen.exists(2) && seen.exists(3)); trial++) begin
       line_addr_t n = line_in(1, 40 + trial, 500);
       line_addr_t v = line_in(1, 40 + trial, 501);
       line_addr_t u = line_in(1, 40 + trial, 502);
@@ -2702,11 +2702,12 @@ module tb;
       set_line(u, CL_E, '0, 1'b0, 1);
       hold_snoop[1] = 1'b1;
       @(posedge clk);
-      issue(0, id, REQ_RDX, n);
+      // the home answers late, so the fill does not hold the victim line's lookups in P1
+      issue_miss(0, id, REQ_RDX, n, 150);
       wait_answer(1, 300);
       check(lock[x].victim && lock[x].victim_addr == v, "the miss did not lock its victim");
       release_snoop(1);
-      wait_cycles(trial);
+      wait_cycles(trial % 16);
       issue(2, id, REQ_RDS, v);
       wait_granted(y, 1500);
       wait_idle(3000);
@@ -2915,7 +2916,8 @@ module tb;
     int seen[int];
     string offsets = "";
     $display("tb: new requests for a line around the hand-on of its release record");
-    for (int trial = 0; trial < 16; trial++) begin
+    for (int trial = 0; trial < 48 && !(seen.exists(-2) && seen.exists(-1) && seen.exists(0));
+         trial++) begin
       line_addr_t a = line_in(3, 60 + trial, 700 + trial);
       int id = trial % 8;
       int x = entry(0, id);
@@ -2975,7 +2977,7 @@ module tb;
     set_line(c, CL_S, 8'b1000_0000, 1'b0, 0);
     set_line(e, CL_E, '0, 1'b0, 0);
 
-    // on another line: taken in the cycle of the GrantAck, and the record keeps line a
+    // next request on another line
     hold_ack[5] = 1'b1;
     @(posedge clk);
     issue(5, 3, REQ_RDS, a);
@@ -2997,7 +2999,7 @@ module tb;
     wait_granted(w, 500);
     wait_idle(2000);
 
-    // on the same line: held in the port register until the release record clears
+    // next request on the same line
     hold_ack[5] = 1'b1;
     issue(5, 4, REQ_RDS, c);
     wait_granted(x2, 500);

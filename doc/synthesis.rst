@@ -22,6 +22,8 @@ Units
      - one bank: pipeline, tag, data and directory arrays (bank 0)
    * - ``bd_tracker``
      - transaction tracker
+   * - ``bd_snp_data``
+     - snoop data buffer
    * - ``bd_rac``
      - remote access controller
    * - ``bd_fwd``
@@ -234,44 +236,32 @@ routing brings.
      - hold repaired with a margin of 20 ps (``HOLD_SLACK_MARGIN``)
      - with 10 ps hold was 4.0 ps short at BC after routing
    * - ``bd_tracker``
-     - a square die of 420 um
-     - set by its 14,656 pins at 0.112 um of edge a pin; the cells and
-       macros then fill 26% of the core after placement
-   * - ``bd_tracker``
-     - the eight regfiles of the snoop data buffer in one row, centred
-       across the upper part of the die, 10 um apart, pins to the west
-       (``syn/pnr/macros_bd_tracker.tcl``)
-     - the macro placer had not placed them after 11 minutes on the flat
-       netlist
-   * - ``bd_tracker``
-     - pins in groups (``syn/pnr/pins_bd_tracker.tcl``), given below
-     - the P1 lookup runs from port to port through a compare with all 64
-       entries, and with the pins where the pin placer put them setup was
-       missed by 1,128.9 ps after the clock tree, worst at the lookup
-       outputs
-   * - ``bd_tracker``
-     - timing-driven global placement (``GPL_TIMING_DRIVEN = 1``)
-     - it peaks at 5.5 GB when the layout has the machine's memory to
-       itself; an earlier try beside other layouts was stopped at 5.9 GB
+     - no pin constraints, timing-driven global placement
+       (``GPL_TIMING_DRIVEN = 1``)
+     - no path runs from a port to a port, and the pins set no die size
+   * - ``bd_snp_data``
+     - a square die of 210 um, the eight regfiles in one row across the
+       middle on the M4 track grid (``syn/pnr/macros_bd_snp_data.tcl``),
+       each core's SRSP bus and each bank's pass data whole on one edge
+       (``syn/pnr/pins_bd_snp_data.tcl``)
+     - set by its 6,638 pins, with no edge over 1,713 of them
 
 The bank's pin script is read both after floorplanning
 (``IO_CONSTRAINTS``) and just before pin placement
 (``PRE_IO_PLACEMENT_TCL``). The pin scripts of ``bd_core_ingress`` and
-``bd_tracker`` are read at the same two points.
+``bd_snp_data`` are read at the same two points.
 
-The pin scripts of ``bd_core_ingress`` and ``bd_tracker`` give their groups,
-the order of the groups round the die and the pitch of the packed groups to
-one procedure, ``place_perimeter_pins`` of ``syn/pnr/pins_perimeter.tcl``.
-It centres the packed groups on the bottom edge, lets the other groups share
+The pin script of ``bd_core_ingress`` gives its groups, the order of the
+groups round the die and the pitch of the packed groups to the procedure
+``place_perimeter_pins`` of ``syn/pnr/pins_perimeter.tcl``. The procedure
+centres the packed groups on the bottom edge, lets the other groups share
 the rest of the perimeter evenly, cuts each group at the corners, shares its
 pins between the pieces by length, and gives each piece to
-``set_io_pin_constraint``. Each script also gives the margin kept free at the
-corners (0 and 5 um), the shortest piece kept (10 and 2 um) and the decimals
-of the regions (2 and 3). Both scripts place their pins as they did before
-the procedure: the 30 lines ``pins of GROUP on REGION: N`` that each prints
-are the same as those of its earlier form, on the floorplan of the
-``bd_core_ingress`` layout below and on a floorplan of the synthesized
-``bd_tracker`` without a layout.
+``set_io_pin_constraint``. The script also gives the margin kept free at the
+corners (0 um), the shortest piece kept (10 um) and the decimals of the
+regions (2). The 30 lines ``pins of GROUP on REGION: N`` that it prints are
+the same as those of the script's earlier form on the floorplan of the
+``bd_core_ingress`` layout below.
 
 .. list-table:: Pin groups of ``bd_core_ingress``
    :header-rows: 1
@@ -306,48 +296,6 @@ register, and the result passes the bank arbiter and the request mux to
 ``req_out`` within the cycle. That port-to-port path has only the 1,042 ps
 that the two port budgets leave, so the status groups are packed round the
 bank request outputs.
-
-.. list-table:: Pin groups of ``bd_tracker``
-   :header-rows: 1
-
-   * - Group
-     - Pins
-     - Place
-   * - ``lookup`` of each bank and ``wake.rac_filling``
-     - 328
-     - middle of the bottom edge, banks 0 and 1, ``rac_filling``, banks 2
-       and 3 from left to right, one pin every 0.1 um
-   * - allocation port of each core (``alloc``, the core's eight entries
-       of ``busy``, ``await_ack``, ``rel_main`` and ``rel_addr``) and the
-       same entries of ``wake.rac_served``
-     - 401 a core
-     - bottom edge, cores 0 to 3 left and 4 to 7 right of the lookup
-   * - ``evt``, ``done`` and ``replay`` of each bank
-     - 1,486 a bank
-     - banks 2 and 3 up the right edge, banks 1 and 0 down the left edge
-   * - ``snp`` and ``srsp`` of each core
-     - 624 a core
-     - cores 7 to 4 from the upper part of the right edge along the top
-       edge to its middle, cores 3 to 0 from there to the upper part of the
-       left edge
-   * - the other ``wake`` inputs, ``err``, ``clk`` and ``rst_n``
-     - 184
-     - middle of the top edge
-
-Each lookup answers in the cycle of its address, from ``lookup.addr`` and
-``wake.rac_filling`` through the compare with every entry, so its pins are
-packed where the entries and the compare logic can gather round them. The
-groups outside the lookup share the rest of the edges evenly, one pin every
-0.112 um, and no pin lies within 5 um of a corner.
-
-Settings for the tracker without its line data, and for the snoop data
-buffer that takes it, are kept ready in ``syn/pnr/bd_tracker_next.mk`` and
-``syn/pnr/bd_snp_data.mk``. Neither is read by a layout of the present RTL.
-The first replaces ``bd_tracker.mk`` when the tracker loses its regfiles. It
-has no macro script and sets the die by a core utilization of 40%. The
-second sets a die of 200 um for the buffer's 6,638 pins, and places each of
-the eight regfiles 30 um inside the half edge that holds the pins of its 64
-bits of the line (``macros_bd_snp_data.tcl``, ``pins_bd_snp_data.tcl``).
 
 Synthesis results
 -----------------

@@ -1,7 +1,11 @@
 # The tracker holds no macro and has about 2,300 pins, so the cells set the
-# die. The flat synthesis has about 34,000 um2 of cells, which a core
-# utilization of 40% makes a core of about 290 um on a side.
-export CORE_UTILIZATION = 40
+# die. At a core utilization of 40% (a core of 292 um) and a placement
+# density of 0.6 global routing was left with an overflow of 342,673 tracks
+# after 17 of its extra iterations, since every entry's lines run to the
+# compares of all four lookups and release engines. The core is therefore
+# made larger and the cells are spread over more of it.
+export CORE_UTILIZATION = 25
+export PLACE_DENSITY = 0.45
 
 # With no path from port to port, the pins are left to the pin placer.
 

@@ -250,6 +250,7 @@ module bd_l2
 
   bd_snp_data u_snp_data (
       .clk(clk),
+      .rst_n(rst_n),
       .srsp(srsp_trk),
       .ctl(snp_data.data),
       .pass_data(snp_line)

@@ -2,6 +2,10 @@ module bd_snp_data
   import bd_pkg::*;
 (
     input logic clk,
+    // verilator lint_off UNUSEDSIGNAL
+    // the buffer keeps no control state, and only its checker reads the reset
+    input logic rst_n,
+    // verilator lint_on UNUSEDSIGNAL
     bd_srsp_if.mon srsp[NUM_CORES],
     bd_snp_data_if.data ctl,
     output line_t pass_data[NUM_BANKS]

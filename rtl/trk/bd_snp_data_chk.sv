@@ -2,6 +2,7 @@ module bd_snp_data_chk
   import bd_pkg::*;
 (
     input logic clk,
+    input logic rst_n,
     input logic [NUM_CORES-1:0] take,
     input logic wr_valid,
     input trk_idx_t wr_entry,
@@ -27,30 +28,34 @@ module bd_snp_data_chk
 
   // controls known when valid
   a_write_known :
-  assert property (@(posedge clk) wr_valid |-> !$isunknown({wr_entry, wr_core}))
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> !$isunknown(
+      {wr_entry, wr_core}
+  ))
   else $error("snoop data write to entry %b from core %b", $sampled(wr_entry), $sampled(wr_core));
 
   a_read_known :
-  assert property (@(posedge clk) rd_valid |-> !$isunknown(rd_entry))
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> !$isunknown(rd_entry))
   else $error("snoop data read of entry %b", $sampled(rd_entry));
 
   a_load_known :
-  assert property (@(posedge clk) load_valid |-> !$isunknown({load_bank, load_data}))
+  assert property (@(posedge clk) disable iff (!rst_n) load_valid |-> !$isunknown(
+      {load_bank, load_data}
+  ))
   else $error("snoop data load of bank %b, data %b", $sampled(load_bank), $sampled(load_data));
 
   // the read data is there in the cycle after the read only
   a_load_after_read :
-  assert property (@(posedge clk) load_valid |-> $past(rd_valid))
+  assert property (@(posedge clk) disable iff (!rst_n) load_valid |-> $past(rd_valid))
   else $error("snoop data load of bank %0d with no read before", $sampled(load_bank));
 
   a_write_captured :
-  assert property (@(posedge clk) wr_valid |-> unwritten_q[wr_core])
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> unwritten_q[wr_core])
   else $error("snoop data write from core %0d with no new message", $sampled(wr_core));
 
   // The regfile returns the old line on a read of the line written in the same
   // cycle, so a pass that carries data must not read its line in that cycle.
   a_read_before_write :
-  assert property (@(posedge clk)
+  assert property (@(posedge clk) disable iff (!rst_n)
       rd_valid && wr_valid && rd_entry == wr_entry |=> !(load_valid && load_data))
   else $error("snoop data line %0d read for data as it was written", $past(wr_entry));
 
@@ -58,6 +63,7 @@ endmodule
 
 bind bd_snp_data bd_snp_data_chk u_chk (
     .clk(clk),
+    .rst_n(rst_n),
     .take(take),
     .wr_valid(ctl.wr_valid),
     .wr_entry(ctl.wr_entry),

@@ -6,9 +6,16 @@ module tb;
   localparam int GOAL = 20;
 
   logic clk;
+  logic rst_n;
   int   cyc = 0;
 
   initial run_clock(clk);
+
+  initial begin
+    rst_n = 1'b0;
+    repeat (2) @(posedge clk);
+    rst_n <= 1'b1;
+  end
 
   always @(posedge clk) cyc <= cyc + 1;
 
@@ -28,6 +35,7 @@ module tb;
 
   bd_snp_data dut (
       .clk(clk),
+      .rst_n(rst_n),
       .srsp(srsp),
       .ctl(ctl.data),
       .pass_data(pass_data)

@@ -185,6 +185,7 @@ module tb;
 
   bd_snp_data u_snp_data (
       .clk(clk),
+      .rst_n(rst_n),
       .srsp(srsp),
       .ctl(snp_data.data),
       .pass_data(snp_line)

@@ -3,8 +3,9 @@
 # density of 0.6 global routing was left with an overflow of 342,673 tracks
 # after 17 of its extra iterations, since every entry's lines run to the
 # compares of all four lookups and release engines. The core is therefore
-# made larger and the cells are spread over more of it.
-export CORE_UTILIZATION = 25
+# made about as large as that of the earlier tracker, which routed with
+# 26% of it used, and the cells are spread over more of it.
+export CORE_UTILIZATION = 20
 export PLACE_DENSITY = 0.45
 
 # With no path from port to port, the pins are left to the pin placer.

@@ -424,82 +424,80 @@ from ``make synth-unit UNIT=...`` for the units.
      - 3
      - write-back buffer
 
-The tracker is to be restructured so that no path runs from an input port
-to an output port. A register stage will be added to ``bd_trk_release``,
-and the snoop data buffer will move out of the tracker into a unit of its
-own, ``bd_snp_data``. The table gives the cells of the tracker by part in
-the structure before that change, with the RTL of 1884a30. They come from
-``make synth-parts-bd_tracker``, which synthesizes the unit with the
-modules of ``PARTS_bd_tracker`` kept whole, and are read from ``cells.txt``
-of its folder. No logic is shared or optimised across a kept border, so
-the parts add up to 377,807 cells and 47,166.7 um2, against 276,692 cells
-and 37,143.2 um2 in the flat synthesis of ``make synth-unit
-UNIT=bd_tracker``. Both areas include the 1,834.6 um2 of the eight
-regfiles, which count as eight cells.
+The tracker answers its lookups from its own copy of each bank's P1
+register, takes SRSP messages into an intake register, hands a line on from
+a release engine of three stages, and no longer holds the snoop data, which
+is in ``bd_snp_data``. The table gives its cells by part before that change
+(RTL of 1884a30) and after it. Both columns come from
+``make synth-parts-bd_tracker``, which synthesizes the unit with the modules
+of ``PARTS_bd_tracker`` kept whole, and are read from ``cells.txt`` of its
+folder. No logic is shared or optimised across a kept border, so a part
+that passes a wide structure to its neighbours (each entry's control takes
+the whole event of its bank) counts logic that the flat synthesis removes.
+The parts add up to 377,807 cells before and 349,737 after, against 276,692
+and 264,488 in the flat synthesis of ``make synth-unit UNIT=bd_tracker``.
 
-.. list-table:: Cells of ``bd_tracker`` by part, structure before the restructure (``make synth-parts-bd_tracker``)
+.. list-table:: Cells of ``bd_tracker`` by part (``make synth-parts-bd_tracker``)
    :header-rows: 1
 
    * - Part
      - Modules
-     - Instances
-     - Cells
-     - Registers
-     - Area (um2)
+     - Cells before
+     - Cells after
+     - Registers after
    * - lookups
-     - ``bd_trk_lookup``
-     - 4
-     - 74,140 (18,535 each)
-     - 0
-     - 8,885.2
+     - ``bd_trk_lookup`` (4)
+     - 74,140
+     - 71,236
+     - 164
    * - entries
-     - ``bd_trk_entry``
-     - 64
-     - 73,984 (1,156 each)
+     - ``bd_trk_entry`` (64)
+     - 73,984
+     - 54,848
      - 12,544
-     - 9,308.8
    * - release engines
-     - ``bd_trk_release`` with its ``bd_trk_oldest``, one for each
-       ``BANK``
-     - 4
-     - 49,113 (12,261 to 12,323 each)
-     - 1,028
-     - 5,799.5
+     - ``bd_trk_release`` with its ``bd_trk_oldest`` (4)
+     - 49,113
+     - 47,338
+     - 1,540
    * - snoops and snoop responses
      - ``bd_trk_snoop``, ``bd_trk_srsp``
-     - 1 each
-     - 20,981 (6,024 and 14,957)
-     - 763
-     - 2,411.4
+     - 20,981
+     - 18,049
+     - 1,203
    * - passes
      - ``bd_trk_pass``
-     - 1
      - 22,442
-     - 2,610
-     - 2,900.6
+     - 15,692
+     - 562
    * - wait-list ages
      - ``bd_trk_age``
-     - 1
      - 17,429
+     - 17,513
      - 3,160
-     - 2,545.1
-   * - rest of the unit: glue, forward waiters, the match logic of each
-       entry and the snoop data buffer with its eight regfiles
+   * - rest of the unit: each entry's control (the event of its bank, the
+       fill event of its record's bank, the compares with the release
+       engines' lines), forward waiters, the copies of ``rac_filling`` and
+       ``rac_served``, and before the change the snoop data buffer
      - ``bd_tracker``
-     - 1
      - 119,718
-     - 868
-     - 15,316.1
+     - 125,061
+     - 996
    * - all
      -
-     -
      - 377,807
-     - 20,973
-     - 47,166.7
+     - 349,737
+     - 20,169
 
-The parts synthesis meets the clock by 8 ps by the layout estimate, and the
-flat one by 35 ps. When the module list changes, ``PARTS_bd_tracker`` in the
-Makefile is changed with it.
+The lookups, the entries and their control make up most of the unit. Each
+bank's lookup compares the request, record and victim lines of all 64
+entries and forms the locked ways of the set, and each release engine
+compares its line with the same 192 lines, so their size follows from the
+entry count and the four banks that ask in one cycle. No part was found out
+of proportion to its job. The snoop data buffer took the eight regfiles and
+the 2,048 flops of the completion passes' data out of the unit.
+When the module list changes, ``PARTS_bd_tracker`` in the Makefile is
+changed with it.
 
 Worst paths
 -----------

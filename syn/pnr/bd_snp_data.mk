@@ -13,5 +13,6 @@ export MACRO_PLACEMENT_TCL = $(PNR_CONFIG_DIR)/macros_bd_snp_data.tcl
 # each core's SRSP bus and each bank's pass data whole on one edge
 export IO_CONSTRAINTS = $(PNR_CONFIG_DIR)/pins_bd_snp_data.tcl
 export PRE_IO_PLACEMENT_TCL = $(PNR_CONFIG_DIR)/pins_bd_snp_data.tcl
-# with a margin of 10 ps hold was 1.1 ps short at BC after routing
-export HOLD_SLACK_MARGIN ?= 20
+# after routing, hold was 1.1 ps short at BC with a margin of 10 ps and
+# 0.6 ps short at WC with 20 ps
+export HOLD_SLACK_MARGIN ?= 30

@@ -502,18 +502,12 @@ changed with it.
 Worst paths
 -----------
 
-Both builds and every unit meet 384 MHz. The reduced build missed by 44 ps,
-from ``rst_n`` to ``core_rsp_valid`` (depth 23), while stage B of the RAC's
-fill engine waited for the bank's P0 to take its fill pass. The first beat of
-the owner's line goes to the core port in the cycle the RAC writes it, so the
-bank's arbitration, which ``rst_n`` closes, lay on a path from an input port
-to an output port with only the 1,042 ps that the two port budgets leave.
-Stage B writes whenever the bank's fill register is empty, and ``rst_n``
-reaches ``core_rsp_valid`` only through the output gate (depth 6). Before
-the merge of the tracker, RAC and bank changes the full and reduced builds
-missed by 283 ps and 243 ps, from ``rst_n`` to the RAC's entry states (depth
-57 and 56), and the tracker alone by 267 ps, from ``lookup[0].addr`` to
-``lookup[0].trk_mergeable`` (depth 24).
+Both builds and every unit meet 384 MHz. No path runs through
+``bd_tracker`` or ``bd_snp_data`` from an input port to an output port
+(``input to output none`` in their summaries). Every worst path of the
+builds now starts in a register of one unit and ends in a register of
+another, which is the composed path that the unit layouts time in two
+halves against the port budgets.
 
 .. list-table:: Worst paths of the current RTL
    :header-rows: 1
@@ -524,94 +518,56 @@ missed by 283 ps and 243 ps, from ``rst_n`` to the RAC's entry states (depth
      - Slack (ps)
      - Depth
    * - full
-     - ``u_tracker.g_release[0].u_release.b_valid_q``
-     - ``u_tracker.g_release[0].u_release.b_addr_q[7]``
-     - +43
-     - 53
+     - ``u_tracker.g_entry[22].u_entry.q[183]``
+     - ``u_egress.u_buffer.slot_state_q[36]``
+     - +33
+     - 58
    * - reduced
-     - ``core_srsp_op[10]``
-     - ``u_tracker.u_srsp.err_q[2][55]``
-     - +65
-     - 43
+     - ``u_fwd.addr_q[6][10]``
+     - ``g_bank[2].u_bank.u_front.pipe.p2_victim_addr[26]``
+     - +48
+     - 44
    * - reduced
-     - ``u_tracker.g_release[3].u_release.b_valid_q``
-     - ``u_tracker.g_release[3].u_release.b_addr_q[11]``
-     - +74
-     - 56
+     - ``u_tracker.u_srsp.in_q[6][13]``
+     - ``u_egress.u_buffer.slot_state_q[32]``
+     - +52
+     - 57
    * - ``bd_tracker``
-     - ``lookup[3].addr[30]``
-     - ``lookup[3].trk_owner[2]``
-     - +35
-     - 17
+     - ``u_srsp.in_valid_q[4]``
+     - ``snp_data.wr_valid``
+     - +24
+     - 29
+   * - ``bd_tracker``
+     - ``g_bank_io[0].u_lookup.addr_q[0]``
+     - ``lookup[0].trk_locked_ways[3]``
+     - +98
+     - 15
+   * - ``bd_snp_data``
+     - ``ctl.wr_core[0]``
+     - the write data of a regfile
+     - +423
+     - 6
 
-The worst path of the full build, and the second of the reduced build, runs
-through a release engine of the tracker, from its registered state to the
-line address it loads. The worst of the reduced build runs from a core's SRSP
-port through the tracker's GrantAck check to its error record. Depth counts
-the cells between the launching register or port and the end. The tracker
-alone has only the 40% of the cycle that the port budgets leave for its lock
-lookup, which is also its budget in a layout unit by unit.
+The worst path of the full build runs from a tracker entry through the lock
+lookup of a bank's P1 and the bank's slot request to the egress's slot
+state. The second of the reduced build runs from the tracker's SRSP intake
+register through the view of the entry that ingress reads, the request
+check and the bank's P0 to the same slot state. The forward handler's
+lookup, which still answers from the bank's P1 address in the cycle, ends
+the worst path of the reduced build in the bank's victim address. The
+locked ways that the tracker gives each bank's victim choice in P1 lie on
+the first two. Depth counts the cells between the launching register or
+port and the end.
 
-``make synth-unit UNIT=bd_tracker`` fails, because 172 outputs of the
-tracker are reached from its inputs. The table gives the paths by input
-and output, with the slack by ideal clocks of the worst path in each group.
-The lookup answers come from the bank's lookup address through the compare
-with every entry, the SRSP ready from the SRSP valid and the transaction ID
-of the response, and ``await_ack`` from ``wake.rac_served``.
-
-.. list-table:: Paths from input to output of ``bd_tracker``
-   :header-rows: 1
-
-   * - Inputs
-     - Outputs
-     - Outputs reached
-     - Worst path
-     - Slack (ps)
-   * - ``lookup[b].addr``
-     - ``lookup[b].trk_locked_ways``, ``trk_owner``, ``trk_hit``,
-       ``trk_mergeable``, ``trk_remote``
-     - 100
-     - ``lookup[2].addr[14]`` to ``lookup[2].trk_locked_ways[11]``, depth 19
-     - +140
-   * - ``lookup[b].valid``
-     - ``lookup[b].trk_hit``, ``trk_mergeable``, ``trk_remote``
-     - 12
-     - ``lookup[0].valid`` to ``lookup[0].trk_remote``
-     - +960
-   * - ``wake.rac_filling``
-     - ``lookup[b].trk_mergeable``, ``trk_remote``
-     - 8
-     - ``wake.rac_filling[56]`` to ``lookup[1].trk_mergeable``
-     - +641
-   * - ``srsp[c].srsp[556:554]`` (the transaction ID)
-     - ``srsp[c].ready``
-     - 8
-     - ``srsp[1].srsp[556]`` to ``srsp[1].ready``
-     - +230
-   * - ``srsp[c].valid``
-     - ``srsp[c].ready`` of every core
-     - 8
-     - ``srsp[3].valid`` to ``srsp[1].ready``
-     - +339
-   * - ``wake.rac_served``
-     - ``srsp[c].ready``
-     - 8
-     - ``wake.rac_served[57]`` to ``srsp[7].ready``
-     - +683
-   * - ``wake.rac_served``
-     - ``alloc.await_ack``, each from its own entry
-     - 64
-     - ``wake.rac_served[49]`` to ``alloc.await_ack[49]``
-     - +977
-
-The synthesis reports only the worst input for each output, so the rows
-were found by a separate report from each input bus. An output reached from
-several buses is counted in each of their rows. The layout
-estimate puts the worst lookup path at +35 ps (``lookup[3].addr[30]`` to
-``lookup[3].trk_owner[2]``), as in the worst paths above. No other input
-(``rst_n``, ``alloc``, ``evt``, ``done`` and ``replay`` ready, ``snp``
-ready, ``wake.wbb_retire``, ``wake.wbb_retire_addr`` and
-``wake.rac_merge_closed``) reaches an output.
+Before the tracker answered its lookups from its own registers, ``make
+synth-unit UNIT=bd_tracker`` found 172 outputs reached from its inputs: the
+lookup answers from the bank's lookup address and valid and from
+``wake.rac_filling``, the SRSP ready from the SRSP valid and transaction ID
+and from ``wake.rac_served``, and ``await_ack`` from ``wake.rac_served``
+(RTL of 1884a30, worst +140 ps by ideal clocks from ``lookup[2].addr[14]`` to
+``lookup[2].trk_locked_ways[11]``, depth 19). The check now fails the
+synthesis of the two units on any such path (``NO_THROUGH_PATHS`` in the
+Makefile), and reports the others' paths without failing.
 
 Layout results
 --------------

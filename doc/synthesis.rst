@@ -315,35 +315,42 @@ from ``make synth-unit UNIT=...`` for the units.
      - Slack (ps)
      - Target
    * - full, 1 MiB
-     - 855,961
-     - 125,483
+     - 847,831
+     - 130,791
      - 192
-     - +43
+     - +33
      - ``make synth-full``
    * - reduced, 256 KiB
-     - 794,626
-     - 114,185
+     - 802,585
+     - 119,525
      - 104
-     - +65
+     - +48
      - ``make synth-reduced``
    * - ``bd_bank``
-     - 44,683
+     - 44,755
      - 8,091
      - 40
-     - +1
+     - +11
      - ``make synth-unit UNIT=bd_bank``
    * - ``bd_tracker``
+     - 264,488
+     - 20,156
+     - 0
+     - +24
+     - ``make synth-unit UNIT=bd_tracker``
+   * - ``bd_tracker`` with its lookups through from port to port and the
+       snoop data buffer
      - 276,692
      - 20,960
      - 8
      - +35
-     - ``make synth-unit UNIT=bd_tracker``
-   * - ``bd_tracker`` before the release engines shared their compares
-     - 289,559
-     - 20,960
+     - ``make synth-unit UNIT=bd_tracker`` at 1884a30
+   * - ``bd_snp_data``
+     - 20,614
+     - 6,144
      - 8
-     - +25
-     - ``make synth-unit UNIT=bd_tracker`` at 62a4e4e
+     - +409
+     - ``make synth-unit UNIT=bd_snp_data``
    * - ``bd_rac``
      - 92,085
      - 13,604
@@ -416,7 +423,7 @@ from ``make synth-unit UNIT=...`` for the units.
      - directory, 8 a bank
    * - ``fakeregfile_64x64``
      - 17
-     - tracker and RAC
+     - snoop data buffer and RAC
    * - ``fakeregfile_32x46``
      - 12
      - forward handler

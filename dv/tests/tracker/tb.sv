@@ -144,6 +144,36 @@ module tb;
     string what;
   } late_check_t;
 
+  // a lookup or a miss in the set that a directed case watches
+  typedef struct {
+    longint at;
+    line_addr_t addr;
+    bit hit;
+    trk_idx_t owner;
+    bit remote;
+    bit mergeable;
+    logic [NUM_WAYS-1:0] locked;
+  } lookup_note_t;
+
+  typedef struct {
+    longint looked;
+    int t;
+    way_t way;
+    bit victim;
+    line_addr_t victim_addr;
+  } miss_note_t;
+
+  // a held GrantAck sent, or a request issued, a given number of cycles after the watched fill
+  // is known to leave P1 at the next edge
+  typedef struct {
+    int after;
+    bit request;
+    int core;
+    int id;
+    core_req_op_e op;
+    line_addr_t addr;
+  } aimed_t;
+
   localparam int ACT_INSTALL = 0;
   localparam int ACT_SRSP = 1;
 
@@ -407,6 +437,16 @@ module tb;
   int grant_order[$];
   int wake_order[$];
   int replay_count[NUM_TRK];
+
+  // a fill whose event a directed case lines up with GrantAcks
+  int aim_fill;
+  int aim_bank;
+  longint aim_step;
+  aimed_t aimed[$];
+  int watch_key;
+  longint watch_fill_at;
+  lookup_note_t watch_lookups[$];
+  miss_note_t watch_misses[$];
 
   always @(negedge clk) begin
     sample_outputs();
@@ -1716,6 +1756,7 @@ module tb;
                 "EVT_FILL_DONE of RAC entry %0d line %h without its fill", r, e.addr));
           loaded[r].fill_done = 1'b1;
           fill_complete[f] = 1'b1;
+          if (r == aim_fill) watch_fill_at = cycle;
           for (int u = 0; u < NUM_TRK; u++) begin
             if (record[u].active && record[u].fill_wait && record[u].fill == f) begin
               record[u].fill_wait = 1'b0;
@@ -1814,6 +1855,15 @@ module tb;
         );
       evt_valid_d[b] <= e_valid;
       evt_d[b] <= e;
+      if (e_valid && e.kind == EVT_MISS && set_key(e.addr) == watch_key) begin
+        miss_note_t note;
+        note.looked = cycle - 1;
+        note.t = int'(e.trk);
+        note.way = e.way;
+        note.victim = e.victim_valid;
+        note.victim_addr = e.victim_addr;
+        watch_misses.push_back(note);
+      end
 
       // P1 holds while an older pass of its set is in P2, P3 or P4
       p1_advance = p1_valid[b] && !set_busy(b, p1[b].addr);
@@ -1865,6 +1915,9 @@ module tb;
 
       // a pass is taken only when P1 is free or moving on next cycle
       p1_open[b] = !(p1_valid[b] && set_busy(b, p1[b].addr));
+      if (aim_fill >= 0 && aim_step < 0 && b == aim_bank && p1_valid[b] && p1_open[b] &&
+          p1[b].kind == PASS_FILL && int'(p1[b].rac) == aim_fill)
+        aim_step = cycle;
       if (reset_lookup >= 0 && p1_valid[b] && p1[b].kind == PASS_REQ &&
           int'(p1[b].trk) == reset_lookup) begin
         reset_request = 1'b1;
@@ -1874,6 +1927,7 @@ module tb;
       end
     end
 
+    aimed_actions();
     rac_step();
 
     // forward stand-in: recalls finish on their own
@@ -1973,6 +2027,17 @@ module tb;
         late(t, $sformatf("lookup of line %h misses the release record of entry %0d", addr, t));
     end
     check_locked_ways(addr, lk_locked[b]);
+    if (set_key(addr) == watch_key) begin
+      lookup_note_t note;
+      note.at = cycle;
+      note.addr = addr;
+      note.hit = lk_hit[b];
+      note.owner = lk_owner[b];
+      note.remote = lk_remote[b];
+      note.mergeable = lk_mergeable[b];
+      note.locked = lk_locked[b];
+      watch_lookups.push_back(note);
+    end
   endtask
 
   // every output of the tracker and the buffer comes from registers, so none may move after the
@@ -2122,6 +2187,10 @@ module tb;
       record_gone_at[t] = -100000;
     end
     for (int f = 0; f < NUM_FWD; f++) fwd[f].phase = FWD_IDLE;
+    aim_fill = -1;
+    aim_step = -1;
+    aimed.delete();
+    watch_key = -1;
     clear_model();
   endtask
 
@@ -3039,6 +3108,275 @@ module tb;
     wait_idle(3000);
   endtask
 
+  function automatic int held_grantack(input int c);
+    foreach (actions[i]) begin
+      if (actions[i].kind == ACT_SRSP && actions[i].core == c && actions[i].due > cycle + 100000 &&
+          actions[i].msg.op == SRSP_GRANTACK)
+        return i;
+    end
+    return -1;
+  endfunction
+
+  task automatic aim(input int after, input bit request, input int core, input int id,
+                     input core_req_op_e op, input line_addr_t addr);
+    aimed_t next = '{after, request, core, id, op, addr};
+    aimed.push_back(next);
+  endtask
+
+  // run from step(), after the bank stand-ins and before the cores drive their SRSP channels
+  task automatic aimed_actions();
+    if (aim_step < 0) return;
+    for (int i = 0; i < aimed.size(); i++) begin
+      aimed_t next = aimed[i];
+      int k;
+      if (cycle - aim_step != next.after) continue;
+      aimed.delete(i);
+      i--;
+      if (next.request) begin
+        issue(next.core, next.id, next.op, next.addr);
+        continue;
+      end
+      k = held_grantack(next.core);
+      if (k < 0) begin
+        fail($sformatf("core %0d has no GrantAck held back to send", next.core));
+        continue;
+      end
+      srsp_queue[next.core].push_back(actions[k].msg);
+      actions.delete(k);
+    end
+  endtask
+
+  function automatic bit lined_up(ref int at[int]);
+    return at.exists(-1) && at.exists(1) && at.exists(0) && at[0] >= 4;
+  endfunction
+
+  function automatic string offset_list(ref int at[int]);
+    string text = "";
+    foreach (at[k]) text = {text, $sformatf(" %0d (%0d)", k, at[k])};
+    return text;
+  endfunction
+
+  // every entry was served and its core holds the GrantAck back
+  function automatic bit acks_held(ref int entries[$]);
+    foreach (entries[i]) begin
+      if (!req[entries[i]].granted || held_grantack(int'(trk_core(entries[i]))) < 0) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit acks_taken(ref int entries[$]);
+    foreach (entries[i]) if (!req[entries[i]].acked) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  task automatic case_fill_with_ack();
+    int owner_cores[3] = '{0, 4, 6};
+    int reader_cores[3] = '{1, 5, 7};
+    int reader_at[int];
+    int owner_at[int];
+    int windowed = 0;
+    int aligned = 0;
+    int exposed = 0;
+    $display("tb: GrantAcks of a GetS owner and its merged readers around the fill's event");
+    // a lookup after the owner's hand-on is sought but not required, because the order in which
+    // a release engine picks its locks is not specified
+    for (int trial = 0; trial < 96 && !(trial >= 24 && lined_up(reader_at) && lined_up(owner_at) &&
+                                        exposed >= 2); trial++) begin
+      int b = 1;
+      int s = 130 + trial;
+      line_addr_t a = line_in(b, s, 900);
+      line_addr_t near = line_in(b, s, 901);
+      line_addr_t other = line_in(b, s, 902);
+      int id = trial % 8;
+      int oc = owner_cores[urand(0, 2)];
+      int o = entry(oc, id);
+      int p = entry(3, id);
+      int readers[$];
+      int holders[$];
+      longint from[$];
+      longint to[$];
+      int reader_count = urand(1, 3);
+      int reader_lead = (urand(0, 3) == 0) ? urand(0, 1) * 2 - 1 : 0;
+      int owner_lead = urand(-1, 1);
+      int probe_lag = urand(0, 3);
+      bit same_line = urand(0, 1);
+      int fill_way;
+      int n;
+      pass_t blocker = '0;
+      string timeline;
+      clear_model();
+      pool[7] = a;
+      pool[8] = near;
+      pool[9] = other;
+      set_line(near, CL_E, '0, 1'b0, 0);
+      @(posedge clk);
+
+      // each reader's entry first misses into way 0 of a set in another bank
+      for (int k = 0; k < reader_count; k++) begin
+        int r = entry(reader_cores[k], id);
+        pool[4+k] = line_in((2 + k) % NUM_BANKS, s, 903);
+        issue_miss(reader_cores[k], id, REQ_RDS, pool[4+k], 4);
+        check(rac[r].way == 0, $sformatf(
+              "the earlier miss of entry %0d took way %0d, not way 0", r, rac[r].way));
+        readers.push_back(r);
+      end
+      wait_idle(2000);
+
+      // the owner's GetS misses into way 1, past the line in way 0, and the readers merge
+      holders = readers;
+      holders.push_back(o);
+      foreach (holders[h]) hold_ack[trk_core(holders[h])] = 1'b1;
+      hold_fill[b] = 1'b1;
+      issue_miss(oc, id, REQ_RDS, a, 40);
+      fill_way = int'(rac[o].way);
+      check(fill_way == 1, $sformatf("the miss of entry %0d took way %0d, not way 1", o, fill_way));
+      foreach (readers[k]) issue(reader_cores[k], id, REQ_RDS, a);
+      n = 0;
+      while (!acks_held(holders)) begin
+        @(posedge clk);
+        n++;
+        if (n > 500) fail($sformatf("the owner and readers of line %h were not all served", a));
+      end
+      check(loaded[o].readers.size() == readers.size(), $sformatf(
+            "%0d of %0d readers merged onto the fill of entry %0d",
+            loaded[o].readers.size(),
+            readers.size(),
+            o
+            ));
+      wait_cycles(4);
+      check(fill_held(b) && !loaded[o].fill_done, "the fill left its register");
+
+      // the fill waits in P1 behind a poison update of its set, and the GrantAcks and a request of
+      // a third core are timed from the cycle it is known to leave
+      watch_key = set_key(a);
+      watch_lookups.delete();
+      watch_misses.delete();
+      watch_fill_at = -1;
+      aim_bank = b;
+      aim_step = -1;
+      aim_fill = o;
+      // a GrantAck sent one cycle after the fill is known to leave P1 is taken in the cycle its
+      // EVT_FILL_DONE is seen
+      foreach (readers[k]) aim(1 + reader_lead, 1'b0, reader_cores[k], 0, REQ_RDS, a);
+      aim(1 + owner_lead, 1'b0, oc, 0, REQ_RDS, a);
+      aim(2 + probe_lag, 1'b1, 3, id, REQ_RDS, same_line ? a : other);
+      blocker.kind = PASS_POISON;
+      blocker.addr = near;
+      eager_sel = 1'b1;
+      tb_queue[b].push_front(blocker);
+      hold_fill[b] = 1'b0;
+      n = 0;
+      while (!(acks_taken(holders) && aimed.size() == 0)) begin
+        @(posedge clk);
+        n++;
+        if (n > 300) fail($sformatf("the GrantAcks on line %h were not all taken", a));
+      end
+      foreach (holders[h]) hold_ack[trk_core(holders[h])] = 1'b0;
+      wait_granted(p, 2000);
+      eager_sel = 1'b0;
+      wait_idle(3000);
+      aim_fill  = -1;
+      watch_key = -1;
+
+      check(watch_fill_at >= 0, $sformatf("the EVT_FILL_DONE of entry %0d was never seen", o));
+      owner_at[int'(take_step[o]-watch_fill_at)]++;
+      foreach (readers[k]) reader_at[int'(take_step[readers[k]]-watch_fill_at)]++;
+      timeline = $sformatf("EVT_FILL_DONE of way %0d at %0d", fill_way, watch_fill_at);
+      foreach (holders[h]) begin
+        int t = holders[h];
+        longint start = (take_step[t] > watch_fill_at) ? take_step[t] : watch_fill_at;
+        timeline = {
+          timeline,
+          $sformatf(
+              ", %s %0d GrantAck at %0d hand-on at %0d",
+              (t == o) ? "owner" : "reader",
+              t,
+              take_step[t],
+              record_gone_at[t] - 1
+          )
+        };
+        // a record holds the line up to the cycle before its hand-on
+        from.push_back(start + 1);
+        to.push_back(record_gone_at[t] - 2);
+      end
+
+      foreach (watch_lookups[i]) begin
+        lookup_note_t note = watch_lookups[i];
+        bit held = 1'b0;
+        bit reader_aligned = 1'b0;
+        bit named = 1'b0;
+        foreach (holders[h]) begin
+          if (int'(note.owner) == holders[h]) named = 1'b1;
+          if (note.at < from[h] || note.at > to[h]) continue;
+          held = 1'b1;
+          if (holders[h] != o && take_step[holders[h]] == watch_fill_at) reader_aligned = 1'b1;
+        end
+        if (!held) continue;
+        windowed++;
+        if (reader_aligned) aligned++;
+        if (reader_aligned && note.at >= record_gone_at[o]) exposed++;
+        check(note.locked[fill_way], $sformatf(
+              "lookup of line %h at %0d reports ways %b locked, without way %0d of line %h (%s)",
+              note.addr,
+              note.at,
+              note.locked,
+              fill_way,
+              a,
+              timeline
+              ));
+        if (note.addr == a)
+          check(note.hit && named && !note.remote && !note.mergeable, $sformatf(
+                "lookup of held line %h at %0d: hit %0d owner %0d remote %0d mergeable %0d (%s)",
+                a,
+                note.at,
+                note.hit,
+                note.owner,
+                note.remote,
+                note.mergeable,
+                timeline
+                ));
+      end
+
+      // misses of the set take no way that their lookup reported locked
+      foreach (watch_misses[i]) begin
+        miss_note_t miss = watch_misses[i];
+        int found = -1;
+        bit held = 1'b0;
+        foreach (watch_lookups[j]) if (watch_lookups[j].at == miss.looked) found = j;
+        foreach (holders[h]) if (miss.looked >= from[h] && miss.looked <= to[h]) held = 1'b1;
+        check(found >= 0, $sformatf("no lookup of the miss of entry %0d decided at %0d", miss.t,
+                                    miss.looked + 1));
+        if (found >= 0)
+          check(!watch_lookups[found].locked[miss.way], $sformatf(
+                "the miss of entry %0d took way %0d, which its lookup at %0d reported locked",
+                miss.t,
+                miss.way,
+                miss.looked
+                ));
+        if (held)
+          check(int'(miss.way) != fill_way && !(miss.victim && miss.victim_addr == a), $sformatf(
+                "the miss of entry %0d looked up at %0d took way %0d, victim %0d line %h (%s)",
+                miss.t,
+                miss.looked,
+                miss.way,
+                miss.victim,
+                miss.victim_addr,
+                timeline
+                ));
+      end
+    end
+    $display("tb: reader GrantAcks at%s cycles from the fill's event, owner GrantAcks at%s",
+             offset_list(reader_at), offset_list(owner_at));
+    $display("tb: lookups of the set while a record held the line %0d, %0d %s, %0d %s", windowed,
+             aligned, "of them a reader's acknowledged in the event's cycle", exposed,
+             "of these after the owner's hand-on");
+    check(lined_up(reader_at) && lined_up(owner_at), $sformatf(
+          "GrantAcks not taken four times in the fill event's cycle and once either side: %s%s%s%s",
+          "readers at", offset_list(reader_at), ", owners at", offset_list(owner_at)));
+    check(aligned > 0, $sformatf("%s %s", "no lookup of the set while the record of a reader",
+                                 "acknowledged in the fill event's cycle held the line"));
+  endtask
+
   task automatic case_random(input int length);
     $display("tb: random races for %0d cycles", length);
     clear_model();
@@ -3121,6 +3459,7 @@ module tb;
         "poisoned_snoop": case_poisoned_snoop();
         "handon_meets_request": case_handon_meets_request();
         "ack_with_request": case_ack_with_request();
+        "fill_with_ack": case_fill_with_ack();
         default: fail($sformatf("no case %s", only));
       endcase
     end else begin
@@ -3142,6 +3481,7 @@ module tb;
       case_poisoned_snoop();
       case_handon_meets_request();
       case_ack_with_request();
+      case_fill_with_ack();
       case_random(30000);
     end
 

@@ -414,7 +414,8 @@ and the changed sections of ``design.rst``.
      - serious
      - The record takes ``evt.way`` when the fill's event is seen in the
        cycle of the GrantAck. The text now says so. The RTL already did.
-     - ``tracker`` (GrantAck with the fill event in one cycle)
+     - ``tracker`` (case ``fill_with_ack``, GrantAck with the fill event in one
+       cycle)
    * - TR-02
      - A snoop response with data has two beats, and the text captured the
        data at the handshake, so the line written could hold beat 0 and an

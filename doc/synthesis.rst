@@ -582,9 +582,14 @@ Layout results
 Each unit was laid out by ``make pnr-UNIT`` from its own synthesis, with two
 to four threads (``PNR_THREADS``). Figures are for the routed design with
 extracted parasitics, and cells leave out fillers, taps and decaps. The last
-column names the commit that the layout was made at. For every unit that
-signs off, its RTL files, the package and the interfaces are the same at that
-commit as in this release (``git diff COMMIT HEAD`` on them is empty).
+column names the commit that the layout was made at. For ``bd_bank``,
+``bd_tracker`` and ``bd_snp_data`` the RTL files, the package and the
+interfaces are the same at that commit as in this release (``git diff
+COMMIT HEAD`` on them is empty). The other units were laid out before the
+package and three interfaces gained the tracker's control-only types and
+signals. For each of them ``make synth-unit UNIT=...`` at 1884a30, whose
+RTL files, package and interfaces are those of its layout, and at this
+release give the same netlist byte for byte.
 
 .. list-table::
    :header-rows: 1
@@ -599,23 +604,32 @@ commit as in this release (``git diff COMMIT HEAD`` on them is empty).
      - Cells
      - Commit
    * - ``bd_bank``
-     - +120.3
-     - +73.9
-     - +530.9
-     - +13.5
+     - +137.7
+     - +55.8
+     - +519.2
+     - +16.1
      - 0
      - 0
-     - 80,998
-     - d90ec04
+     - 79,505
+     - 41a664e
    * - ``bd_tracker``
-     - -567.4
-     - +51.6
-     - +174.2
-     - +9.3
+     - +71.3
+     - +50.1
+     - +803.3
+     - +28.3
      - 0
      - 0
-     - 407,918
-     - 725a93a, misses setup at WC
+     - 376,071
+     - 6024244
+   * - ``bd_snp_data``
+     - +1,197.6
+     - +5.5
+     - +1,462.0
+     - +6.3
+     - 0
+     - 0
+     - 41,110
+     - 349780f
    * - ``bd_rac``
      - +29.8
      - +29.6
@@ -719,95 +733,80 @@ neighbouring pins. A routing blockage on M5 over each pin column, and on M4
 from the straps' ends to the obstruction, leaves only access on M4 from the
 channel, and the layout routes with no violation.
 
-``bd_tracker`` has been laid out twice, each time by ``make pnr-bd_tracker``
-from the flat netlist of its own synthesis, and neither layout signs off.
-The second was made at 725a93a, whose RTL differs from that of this release
-only in the GrantAck check of ``bd_trk_srsp`` (507c7cf), with
-four threads (``PNR_THREADS=4``) and no other layout on the machine. It
-routes every net with no router DRC violation and meets hold at both
-corners and setup at BC, but misses setup at WC by 567.4 ps on 1,445 ends
-(total -191.1 ns). The flow took 2 hours 8 minutes, and the detailed router
-peaked at 12.2 GB.
+``bd_tracker`` is laid out whole at full size from the flat netlist of its
+own synthesis, with no macro and no pin constraint. Its lookups answer from
+its own registers, so no path runs from port to port, and its ports carry
+no line data (2,377 pins). The layout at 6024244 (``make pnr-bd_tracker
+PNR_THREADS=5``) routes every net with no router DRC violation and meets
+setup and hold at both corners. It took 28.5 minutes, and the detailed
+router peaked at 9.8 GB.
 
-.. list-table:: Second layout of ``bd_tracker``
+.. list-table:: Layout of ``bd_tracker`` at 6024244
    :header-rows: 1
 
    * - Step
      - Result
      - Time (min)
      - Peak memory (GB)
-   * - floorplan, macros, taps and power grid
-     - 14,656 pins, die of 420 um
-     - 2.0
-     - 2.7
-   * - pin placement
-     - the groups of ``syn/pnr/pins_bd_tracker.tcl``, after a placement
-       without pins
-     - 0.5
-     - 1.7
+   * - floorplan, taps and power grid
+     - core of 170,763 um2 at a core utilization of 20%
+     - 0.2
+     - 2.6
    * - global placement
-     - timing-driven, its repairs adding 18.3% to the cell area
-     - 23.1
-     - 5.5
-   * - repair after placement
-     - 13,923 buffers in 12,456 nets, 7,666 cells resized
-     - 3.1
-     - 4.1
-   * - detailed placement
-     - legal, 26.3% of the core
-     - 3.1
-     - 4.5
+     - timing-driven, placement density 0.45
+     - 7.0
+     - 5.3
+   * - repair and detailed placement
+     - legal, 24.5% of the core
+     - 1.8
+     - 4.2
    * - clock tree and repair
-     - 695 clock buffers, 8 levels, for 20,976 sinks; setup at WC missed
-       by 680.2 ps on 2,354 ends before repair and by 259.1 ps on 851 ends
-       after it (total -75.1 ns); hold met in both modes with no hold
-       buffer
-     - 26.5
-     - 7.3
+     - 208 hold buffers
+     - 3.3
+     - 6.6
    * - global routing and repair
-     - setup at WC missed by 1,048.6 ps on 5,504 ends before repair and by
-       695.6 ps on 2,175 ends after it (total -363.8 ns); 3,202 hold
-       buffers
-     - 29.1
-     - 7.9
+     - overflow of 32,401 tracks on edges that all have free tracks, 13.1%
+       of the die above what detailed routing can fill; setup at WC missed
+       by 115.9 ps on 68 ends before repair and met by 78.0 ps after it;
+       4,835 hold buffers
+     - 6.2
+     - 6.8
    * - detailed routing
-     - 124,317 violations after the first pass, none after the twelfth
-     - 33.7
-     - 12.2
+     - 118,729 violations after the first pass, none at the end
+     - 6.5
+     - 9.8
    * - fill, final report and GDS merge
-     - 407,918 cells
-     - 5.6
-     - 5.9
+     - 376,071 cells
+     - 3.6
+     - 5.0
 
-Up to the clock tree setup is timed with the placement's estimate of the
-wires, and after global routing with that of its routes. The worst ends
-after routing are the lookup outputs (``lookup[1].trk_owner[1]`` from
-``lookup[1].addr``, -567.4 ps), whose paths run from port to port in
-1,042 ps, and the line address registers of the release engines
-(``g_release[2].u_release.b_addr_q[3]``, -370.0 ps), which synthesis meets
-by 106 ps. The ends that miss are 756 entry registers, 382 registers of
-the snoop queue, 155 line address registers and all 100 lookup outputs,
-with a few others. The worst lookup path takes 554 ps in logic, 643 ps in
-buffers and 351 ps in wires over 676 um, between pins 3.7 um apart, and
-after the clock tree the lookup paths ran 600 to 890 um. Every lookup
-gathers its answer from all 64 entries, and the middle 80% of one entry's
-registers spread up to 210 um wide and 300 um high after placement, pulled
-towards the pins of its core, of the banks and of the snoop ports. The settings of the second
-layout took the miss after the clock tree's repair from 1,128.9 ps to
-259.1 ps. With the parasitics of global routing, whose last congestion
-report counts 150,020 tracks of overflow, it grew again to 1,048.6 ps
-before repair.
+The worst setup ends at WC are the lookup outputs (``lookup[3].trk_owner[2]``,
++71.3 ps against the output budget), and among the registers the snoop
+slots (``u_snoop.snp_q[7][48]``, +141.3 ps). The same RTL and settings at a
+core utilization of 40% and a placement density of 0.6 (a core of 292 um)
+were stopped in global routing, which had an overflow of 342,673 tracks on
+280,450 edges after 17 of its 30 extra iterations. Setup at WC had been met
+after the clock tree.
 
-The first layout, of the RTL at ``2006111`` with the settings at
-``c715f3d``, had a die of 480 um, left the pins to the pin placer and
-placed without timing. It stopped at global routing, where the router found
-no access to 1,482 pins of the regfiles, whose origins the macro script had
-set off the M4 tracks (``45a9fac`` puts them on the tracks). After the clock
-tree and its repair it missed setup at WC by 1,128.9 ps on 4,651 ends
-(total -1,665.7 ns), the worst at the lookup outputs. Its macro placer and
-its timing-driven global placement had to be stopped, and the flow was
-taken up again from the last finished step while other layouts ran beside
-it.
+The two earlier layouts of the tracker, made before its lookups answered
+from its own registers and before its line data moved to ``bd_snp_data``,
+did not sign off. The second (``make pnr-bd_tracker`` at 725a93a, a die of
+420 um set by 14,656 pins) routed with no DRC violation but missed setup at
+WC by 567.4 ps on 1,445 ends, at the lookup outputs, whose paths ran from
+port to port, and at the release engines' line address registers
+(``b_addr_q``, -370.0 ps). The first stopped at global routing on
+regfile pins that the macro script had set off the M4 tracks.
+
+``bd_snp_data`` was laid out four times by ``make pnr-bd_snp_data``. The
+first, before the unit took ``rst_n`` for its checker, signed off. The
+second and third missed hold by 1.1 ps at BC and by 0.6 ps at WC, on a
+capture register's data input from an SRSP data port, with hold margins of
+10 ps and 20 ps. The fourth, with a margin of 30 ps, is the one in the
+table.
+
+The bank was laid out again at 41a664e, after it gained the outputs that
+show the tracker the pass entering P1, with the settings of the signed-off
+layout below.
 
 .. list-table:: Layouts of ``bd_bank``
    :header-rows: 1

@@ -236,9 +236,12 @@ routing brings.
      - hold repaired with a margin of 20 ps (``HOLD_SLACK_MARGIN``)
      - with 10 ps hold was 4.0 ps short at BC after routing
    * - ``bd_tracker``
-     - no pin constraints, timing-driven global placement
+     - core utilization of 20%, placement density of 0.45, no pin
+       constraints, timing-driven global placement
        (``GPL_TIMING_DRIVEN = 1``)
-     - no path runs from a port to a port, and the pins set no die size
+     - every entry's lines run to the compares of all four lookups and
+       release engines, and at 40% and 0.6 global routing did not
+       converge; no path runs from a port to a port
    * - ``bd_snp_data``
      - a square die of 210 um, the eight regfiles in one row across the
        middle on the M4 track grid (``syn/pnr/macros_bd_snp_data.tcl``),
@@ -736,7 +739,7 @@ channel, and the layout routes with no violation.
 ``bd_tracker`` is laid out whole at full size from the flat netlist of its
 own synthesis, with no macro and no pin constraint. Its lookups answer from
 its own registers, so no path runs from port to port, and its ports carry
-no line data (2,377 pins). The layout at 6024244 (``make pnr-bd_tracker
+no line data (6,489 pins). The layout at 6024244 (``make pnr-bd_tracker
 PNR_THREADS=5``) routes every net with no router DRC violation and meets
 setup and hold at both corners. It took 28.5 minutes, and the detailed
 router peaked at 9.8 GB.

@@ -1,4 +1,5 @@
-# The tracker holds no macro and has about 2,300 pins, so the cells set the
+# The tracker holds no macro and its 6,489 pins need less edge than the
+# cells need core, so the cells set the
 # die. At a core utilization of 40% (a core of 292 um) and a placement
 # density of 0.6 global routing was left with an overflow of 342,673 tracks
 # after 17 of its extra iterations, since every entry's lines run to the

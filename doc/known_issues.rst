@@ -26,53 +26,15 @@ Targets and tests
        cycle are sent from ``R_SEND`` two cycles later. The rate of 0.502 line
        per cycle still meets the target, because it is taken over the middle
        80% of the reads.
-   * - Five wires of ``bd_bank`` end closer to the edge of its die than a
+   * - Seven wires of ``bd_bank`` end closer to the edge of its die than a
        block abutting the bank allows (``make pnr-bd_bank``).
-     - The first is on M4 at the pin ``replay.pass[404]`` on the right
+     - The first is on M4 at the pin ``replay.pass[24]`` on the right
        edge. The router warns of them but counts no DRC violation, because
        nothing abuts the bank in its own layout. No layout yet places a
        block against the bank, as neither whole build is laid out.
-   * - ``bd_tracker`` misses setup at WC by 567.4 ps in its second layout
-       (``make pnr-bd_tracker`` at 725a93a).
-     - The layout was made before the GrantAck check of ``bd_trk_srsp``
-       changed (507c7cf), which changes two terms of one ready signal, so
-       it is one small change behind the RTL of this release. After two
-       attempts the miss stays listed here. The second reaches the sign-off
-       report. It routes every net
-       with no router DRC violation, on a die of 420 um with 407,918 cells.
-       Setup at WC is -567.4 ps on 1,445 ends (total -191.1 ns) and hold
-       +51.6 ps, and at BC setup is +174.2 ps and hold +9.3 ps, with no
-       negative total. The
-       worst ends are the lookup outputs (``lookup[1].trk_owner[1]`` from
-       ``lookup[1].addr``), port-to-port paths through the compare with all
-       64 entries, and the release engines' line address registers
-       (``g_release[2].u_release.b_addr_q[3]``, -370.0 ps). After the clock
-       tree the miss was 259.1 ps on 851 ends, and global routing raised it
-       to 695.6 ps on 2,175 ends after repair. The flow took 2 hours
-       8 minutes on four threads and peaked at 12.2 GB in detailed routing.
-       The lookup pins are packed together, but the entries that every
-       lookup compares are spread over most of the die that the 14,656 pins
-       set. The first attempt, on older RTL, stopped at global routing.
-       The routed netlist is not proved equal to the RTL, since
-       ``make equiv-routed-bd_tracker`` was stopped twice for memory without
-       an answer.
    * - Neither whole build is laid out.
-     - At 855,961 and 794,626 cells each is far past the size the flow
+     - At 847,831 and 802,585 cells each is far past the size the flow
        takes whole, so layout runs unit by unit.
-   * - The flat netlist of ``bd_tracker``, which layout takes, is not
-       proved equal to its RTL (``make equiv-synth-bd_tracker``).
-     - Its check gave no answer in 46 minutes on one thread before the merge,
-       in 15 minutes on a later RTL, nor in 31 minutes on three threads,
-       when it was stopped because the machine had run out of memory. A
-       sequential check of the two sides by Yosys and ABC's ``dsec``, with
-       the regfiles cut at their pins, gave no answer in 55 minutes, and was
-       not kept because it never found a planted difference in this unit.
-       The unit is proved equal in parts (``make equiv-parts-bd_tracker``, all
-       eleven checks equal on the RTL of this release at 25d0333), but on a
-       synthesis of
-       its own that keeps the parts whole, with 406,372 cells against the
-       flat netlist's 275,320. Laying out that netlist, or proving the flat
-       one equal to it, would close the gap.
 
 Design weaknesses
 -----------------
@@ -83,19 +45,21 @@ Design weaknesses
 
    * - Item
      - Reason
-   * - The tracker synthesized alone takes 276,692 cells and meets 384 MHz
-       by 35 ps (``make synth-unit UNIT=bd_tracker``), which is still large
-       for one layout, and its layout misses setup at WC.
-     - Sharing the line compares of the four release engines took 14,239
-       cells off the 289,559 of the earlier RTL. Most of the rest is work
-       that each bank needs in the same cycle. Each P1 lookup compares the
-       request, record and victim lines of all 64 entries, and the lookup's
-       proof fixes its ports and its answer. Each release engine selects its
-       token's line out of 128 and its oldest waiter out of 64. Each entry
-       selects the event of its own bank and the fill event of its record's
-       bank, and the 64 entries hold most of the registers. A few shared
-       records per bank would be smaller but would make a GrantAck wait for a
-       free record.
+   * - The tracker synthesized alone takes 264,488 cells
+       (``make synth-unit UNIT=bd_tracker``), and its layout needs a core
+       of 170,763 um2 at 24.5% use (``make pnr-bd_tracker``).
+     - Most of it is work that each bank needs in the same cycle. Each P1
+       lookup compares the request, record and victim lines of all 64
+       entries, and each release engine compares its line with the same
+       lines. Those wires, not the cells, set the core, because global
+       routing did not converge on a core of 292 um.
+   * - A reader whose lookup falls in the two cycles after the RAC takes
+       its owner's Data answer is told the line is mergeable, has its
+       merge refused and replays after eight cycles.
+     - The tracker's lookups read a registered copy of ``rac_filling``,
+       so the line turns local in the lookups one cycle after it does in
+       the RAC (``design.rst``, Lookups). Before the copy the window was
+       one cycle. It costs time, not correctness.
 
 Verification gaps
 -----------------

@@ -12,6 +12,8 @@ rtl/bank/bd_data_array_chk.sv
 rtl/trk/bd_tracker_chk.sv
 rtl/trk/bd_trk_lock_holders.sv
 rtl/trk/bd_trk_lock_chk.sv
+rtl/trk/bd_trk_late_wait.sv
+rtl/trk/bd_trk_release_chk.sv
 rtl/trk/bd_snp_data_chk.sv
 rtl/rac/bd_rac_chk.sv
 rtl/wbb/bd_wbb_chk.sv

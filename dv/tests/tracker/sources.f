@@ -27,6 +27,8 @@ rtl/trk/bd_tracker.sv
 rtl/trk/bd_tracker_chk.sv
 rtl/trk/bd_trk_lock_holders.sv
 rtl/trk/bd_trk_lock_chk.sv
+rtl/trk/bd_trk_late_wait.sv
+rtl/trk/bd_trk_release_chk.sv
 rtl/trk/bd_snp_data.sv
 rtl/trk/bd_snp_data_chk.sv
 dv/tests/tracker/tb.sv

@@ -330,7 +330,9 @@ the property serves as the invariant of the induction.
 The bank decides a wait from its P1 lookup, and the event reaches the engine
 two cycles later. A lookup shows a lock until its hand-on in stage B, so a
 wait decided from a lookup that saw the lock arrives at the latest two
-cycles after the hand-on, which is the window of the wait property. With
+cycles after the hand-on, which is the window of the wait property. The
+wrapper follows the lines that hand-ons left free with ``bd_trk_late_wait``,
+which ``bd_trk_release_chk`` uses for the same property in simulation. With
 ``HISTORY`` set to 2 the property is still proved. With ``HISTORY`` set to 1,
 a cover of the property's failure, with all but two entries held idle,
 reaches at step 5 a wait that arrives two cycles after the hand-on that left
@@ -579,11 +581,38 @@ and disable themselves while ``rst_n`` is not 1.
        pending vector holds exactly the snooped cores that have not answered
      - the ``tracker`` unit testbench and ``dv/tb``
    * - ``tracker`` and every top-level test
-     - ``bd_trk_lock_chk``: one lock holder on every line (``a_one_holder``)
-       and the properties of the ``bd_trk_lock_entry`` and
-       ``bd_trk_lock_release`` proofs, with covers of a line held by the
-       readers of one fill, of a granted reader next to the record of
-       another, and of a waiter woken at a hand-on
+     - ``bd_trk_lock_chk``: one lock holder on every line (``a_one_holder``).
+       Of the ``bd_trk_lock_entry`` proof, where a request lock, release
+       record, victim lock and victim record begin, that a request lock and
+       a new record keep the request's line, that a record waits for its
+       fill only from its start, and that records end only at a hand-on.
+       The end of a record's wait at its fill is not checked. Of the
+       ``bd_trk_lock_release`` proof, that each engine hands on at most one
+       lock and wakes at most one waiter a cycle, that a hand-on names a
+       held record that does not wait for its fill or a held victim record,
+       and that a waiter is woken only from the wait state with nothing left
+       on its line. Covers of a line held by the readers of one fill, of a
+       granted reader next to the record of another, and of a waiter woken
+       at a hand-on.
+     - the ``tracker`` unit testbench, and ``dv/tb`` through
+       ``dv/bind/checkers.f``
+   * - ``tracker`` and every top-level test
+     - ``bd_trk_release_chk``, bound to each ``bd_trk_release``: the rest of
+       the ``bd_trk_lock_release`` proof. A hand-on names a lock of the
+       engine's bank that was live in the cycle before and still is (a
+       record is live while it is held and does not wait for its fill), and
+       the engine's ``line`` is that lock's line (``a_hand_on_held``,
+       ``a_hand_on_line`` and their victim forms). Stage S holds at most one
+       lock, which is live and not in stage B (``a_pick_one``,
+       ``a_pick_held``, ``a_victim_pick_held``), and stage B holds the whole
+       line of the lock it names (``a_stage_b_whole``, ``a_stage_b_line``).
+       Together these are also the invariant of the release stages in the
+       ``bd_tracker_lock`` proof. A wait on a line that a hand-on left free,
+       arriving in the cycle of the hand-on or one of the two after, is
+       taken under the proof's exceptions (``a_late_wait_taken``). At the
+       end each engine's checker prints how many such waits came two cycles
+       after their hand-on and how many hand-ons followed a pick that an
+       event held in stage S.
      - the ``tracker`` unit testbench, and ``dv/tb`` through
        ``dv/bind/checkers.f``
    * - ``io_core_ingress`` and every top-level test
@@ -603,6 +632,15 @@ is no longer found in the RTL fails it. ``dv/mutants/run_mutants.py
 --checks`` runs the rows alone. With the fault, ``a_one_holder`` fires at
 cycle 14 of seed 1, and the testbench fails some 2,000 cycles later, when the
 tracker does not drain.
+
+The entries ``tracker fault=release_stage_s_mask`` and ``tracker
+fault=release_late_wait`` do the same for ``bd_trk_release_chk``. The first
+removes the stage S mask from the record tokens of ``bd_trk_release``, so
+stage A can pick the record that stage S holds, and ``a_pick_held`` fires at
+385 ns of seed 1. The second takes a late wait only from the newest entry of
+the record of recent releases, and ``a_late_wait_taken`` fires at 34,685 ns,
+on a wait that arrives two cycles after its hand-on. The testbench's own
+checks fail in both runs, but more than 1,400 cycles later.
 
 A fault in the lookup that hides a granted lock lets a second entry take the
 line in the same way, but the unit test's own model of the locks stops it at

@@ -914,9 +914,12 @@ with one AND gate changed to an OR gate was found not equivalent.
      - equal
      - equal
    * - ``bd_tracker``
-     - no answer, stopped; equal in parts
-       (``make equiv-parts-bd_tracker``)
-     - no answer, stopped for memory
+     - not run on this RTL; equal in parts on the RTL before the
+       restructure (``make equiv-parts-bd_tracker``)
+     - equal, in 13 minutes 26 seconds at 5.8 GB
+   * - ``bd_snp_data``
+     - equal
+     - equal
    * - ``bd_rac``
      - equal
      - equal
@@ -945,19 +948,22 @@ with one AND gate changed to an OR gate was found not equivalent.
      - equal
      - equal
 
-The routed netlist of the second ``bd_tracker`` layout (725a93a) was
-checked twice by ``make equiv-routed-bd_tracker`` on three threads, with
-other checks and tests on the machine, and both runs were stopped without
-an answer. The first was stopped after 4 minutes at 7.4 GB, when the
-machine had 2.0 GB left, and the second after 6.5 minutes, when it passed
-9 GB.
+The routed netlist of the ``bd_tracker`` layout at 6024244 is proved equal
+to the RTL whole, by ``make equiv-routed-bd_tracker`` on three threads with
+the machine's memory mostly free. The same check of the routed netlist of
+the earlier tracker, with its lookups through from port to port and the
+snoop data buffer inside, was stopped twice without an answer, after 4
+minutes at 7.4 GB, when the machine had 2.0 GB left, and after 6.5 minutes
+past 9 GB. The routed netlists of ``bd_bank`` (41a664e) and ``bd_snp_data``
+(349780f) are proved equal by ``make equiv-routed-UNIT``, and so is the
+synthesized netlist of ``bd_snp_data`` by ``make equiv-synth-bd_snp_data``.
 
 The checks of ``bd_rac`` compare the synthesized and routed netlists of its
 layout at 3366ad0 with the RTL of the same commit
 (``make equiv-synth-bd_rac EQ_SYNTH=0`` and ``make equiv-routed-bd_rac``).
 
-``bd_tracker`` is checked in parts, since the check of its flat netlist
-has never given an answer: not in 46 minutes on one thread before the
+Before the restructure ``bd_tracker`` was checked in parts, since the check
+of its flat netlist had never given an answer: not in 46 minutes on one thread before the
 merge, nor in 15 minutes on a later RTL, nor in 31 minutes on three
 threads, after which it was stopped because the machine had run out of
 memory. ``make equiv-parts-bd_tracker`` synthesizes the unit again with the
@@ -1062,7 +1068,7 @@ RVT cell models (specify paths and timing checks off) and the behavioural
 macro models of ``dv/models``. Every register and memory starts unknown.
 The top-level test uses the testbench of the RTL tests without the
 checkers that bind into the RTL's modules. The runs below were made on the
-netlist of the RTL at 3932922.
+netlist of the RTL at 29d50d5.
 
 .. list-table::
    :header-rows: 1
@@ -1098,8 +1104,8 @@ reset run watches only the outputs of the reset that it asserts, and with
 Not run
 -------
 
-Neither whole build has been laid out: at 855,961 and 794,626 cells each is
-far past the size the flow takes whole. The layout of ``bd_tracker`` misses
-setup at WC, and its routed netlist is not proved equal to the RTL. The flat
-netlist of ``bd_tracker`` is not proved equal to its RTL either, and the unit
-is proved only in parts, on a synthesis of its own. Hold is not timed in synthesis.
+Neither whole build has been laid out: at 847,831 and 802,585 cells each is
+far past the size the flow takes whole, so layout runs unit by unit. The
+synthesized netlist of the restructured ``bd_tracker`` is not checked on its
+own (``make equiv-synth-bd_tracker``), since the routed netlist of its layout
+is checked against the RTL directly. Hold is not timed in synthesis.

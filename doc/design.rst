@@ -1095,12 +1095,17 @@ build are these, by the synthesis estimate of the layout
 
    * - Path
      - Slack
-   * - a release engine of the tracker to the line address it loads
-     - +52 ps
-   * - ``rst_n`` to a bank's P1 directory register
-     - +88 ps
-   * - ``rst_n`` to ``core_rsp_valid``
-     - +97 ps
+   * - a tracker entry through a bank's P1 lookup and slot request to the
+       egress's slot state
+     - +33 ps
+   * - ``fab_dat_in_msg`` to the fabric in's DAT syndrome register
+     - +63 ps
+   * - ``rst_n`` to ``apb_prdata``
+     - +74 ps
+
+No path runs through the tracker or the snoop data buffer from an input port
+to an output port, so their layouts, which take the port budgets of the
+constraints on both sides, time every path that crosses them in two halves.
 
 A data line that the RAC writes can have its beat 0 on the core port in the
 same cycle, so the RAC decides that write from registers only. The direct

@@ -914,8 +914,7 @@ with one AND gate changed to an OR gate was found not equivalent.
      - equal
      - equal
    * - ``bd_tracker``
-     - not run on this RTL; equal in parts on the RTL before the
-       restructure (``make equiv-parts-bd_tracker``)
+     - equal
      - equal, in 13 minutes 26 seconds at 5.8 GB
    * - ``bd_snp_data``
      - equal
@@ -956,7 +955,9 @@ snoop data buffer inside, was stopped twice without an answer, after 4
 minutes at 7.4 GB, when the machine had 2.0 GB left, and after 6.5 minutes
 past 9 GB. The routed netlists of ``bd_bank`` (41a664e) and ``bd_snp_data``
 (349780f) are proved equal by ``make equiv-routed-UNIT``, and so is the
-synthesized netlist of ``bd_snp_data`` by ``make equiv-synth-bd_snp_data``.
+synthesized netlists of ``bd_snp_data`` and ``bd_tracker`` by
+``make equiv-synth-UNIT EQ_SYNTH=0``, on the synthesis that their layouts
+took.
 
 The checks of ``bd_rac`` compare the synthesized and routed netlists of its
 layout at 3366ad0 with the RTL of the same commit
@@ -1106,6 +1107,6 @@ Not run
 
 Neither whole build has been laid out: at 847,831 and 802,585 cells each is
 far past the size the flow takes whole, so layout runs unit by unit. The
-synthesized netlist of the restructured ``bd_tracker`` is not checked on its
-own (``make equiv-synth-bd_tracker``), since the routed netlist of its layout
-is checked against the RTL directly. Hold is not timed in synthesis.
+parts check of ``bd_tracker`` (``make equiv-parts-bd_tracker``) was not run
+on the restructured RTL, since its flat netlists are proved equal whole.
+Hold is not timed in synthesis.

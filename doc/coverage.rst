@@ -665,10 +665,11 @@ and the second 24 times.
 Results
 -------
 
-The figures below were measured by ``make coverage COVERAGE_JOBS=2`` on the
-RTL of this release, with the exclusion found by its label. The figures
-before, with the exclusion on line 146, were 2,591 of 2,600 lines and 9,404
-of 9,632 branches.
+The figures below were measured by ``make coverage`` in a run of
+``bash .ci/run`` on a clean clone of this release, with the exclusion found
+by its label. The tracker's unit testbench and ``bd_snp_data`` add their
+lines to the figures of the earlier structure (2,592 of 2,600 lines and
+9,406 of 9,632 branches).
 
 .. list-table::
    :header-rows: 1
@@ -676,9 +677,9 @@ of 9,632 branches.
    * - Figure
      - Measured
    * - lines (``lcov --summary``)
-     - 99.7% (2,592 of 2,600)
+     - 99.7% (2,678 of 2,686)
    * - branches (``lcov --summary``)
-     - 97.7% (9,406 of 9,632)
+     - 97.7% (9,722 of 9,952)
    * - cover points reached (test plan and checkers)
      - 73 of 73
 
@@ -688,9 +689,10 @@ several points as a branch, once for each instance of its module.
 ``build/coverage/summary.txt`` lists the figure of each file and
 ``build/coverage/annotate/`` shows each line and point.
 
-Most of the time goes into the C++ compile of the top-level model, which
-in CI runs beside the other steps. In the last CI run the coverage step
-ended about 30 minutes after the start, 10 minutes after the other steps.
-The run of the figures above took 47 minutes with two jobs, beside layouts
-and proofs of other work on the machine. ``COVERAGE_JOBS`` can be raised
+Most of the time goes into the C++ compile of the two largest models. The
+tracker's unit testbench runs its directed cases from one initial block,
+which Verilator turns into a single function of about 300,000 lines, and
+gcc took over 35 minutes on it in the CI run above, beside the other steps
+on a loaded machine. The coverage step was the last to end, and the whole
+run ended with 211 passed and 0 failed. ``COVERAGE_JOBS`` can be raised
 where more cores are free.

@@ -3403,6 +3403,17 @@ module tb;
     wait_idle(20000);
   endtask
 
+  // under Verilator each case is the one branch of a fork, which gets a C++ function of its
+  // own. Called directly, all the cases were inlined into one function that took gcc over 25
+  // minutes. Verilator runs the branch at once and resumes this block as it ends, as a call
+  // would. Other simulators schedule both, which reorders the case against the clocked
+  // processes, so they call it.
+`ifdef VERILATOR
+  `define RUN_CASE(call) fork call; join
+`else
+  `define RUN_CASE(call) call;
+`endif
+
   initial begin
     string only;
     rng = 32'h1234_5678;
@@ -3452,38 +3463,38 @@ module tb;
     // a case named on the command line runs alone
     if ($value$plusargs("case=%s", only)) begin
       case (only)
-        "grantack_before_data": case_grantack_before_data();
-        "release_by_event": case_release_by_event();
-        "p1_hold": case_p1_hold();
-        "reset_in_p1": case_reset_in_p1();
-        "snoop_data_race": case_snoop_data_race();
-        "poisoned_snoop": case_poisoned_snoop();
-        "handon_meets_request": case_handon_meets_request();
-        "ack_with_request": case_ack_with_request();
-        "fill_with_ack": case_fill_with_ack();
+        "grantack_before_data": `RUN_CASE(case_grantack_before_data())
+        "release_by_event": `RUN_CASE(case_release_by_event())
+        "p1_hold": `RUN_CASE(case_p1_hold())
+        "reset_in_p1": `RUN_CASE(case_reset_in_p1())
+        "snoop_data_race": `RUN_CASE(case_snoop_data_race())
+        "poisoned_snoop": `RUN_CASE(case_poisoned_snoop())
+        "handon_meets_request": `RUN_CASE(case_handon_meets_request())
+        "ack_with_request": `RUN_CASE(case_ack_with_request())
+        "fill_with_ack": `RUN_CASE(case_fill_with_ack())
         default: fail($sformatf("no case %s", only));
       endcase
     end else begin
-      case_two_writers();
-      case_merged_readers();
-      case_bad_snoop_responses();
-      case_grantack_checks();
-      case_victim_upgrade();
-      case_wbb_wait();
-      case_eight_cores();
-      case_forward_order();
-      case_forward_missing_owner();
-      case_ack_frees_entry();
-      case_acks_before_fill();
-      case_release_by_event();
-      case_p1_hold();
-      case_reset_in_p1();
-      case_snoop_data_race();
-      case_poisoned_snoop();
-      case_handon_meets_request();
-      case_ack_with_request();
-      case_fill_with_ack();
-      case_random(30000);
+      `RUN_CASE(case_two_writers())
+      `RUN_CASE(case_merged_readers())
+      `RUN_CASE(case_bad_snoop_responses())
+      `RUN_CASE(case_grantack_checks())
+      `RUN_CASE(case_victim_upgrade())
+      `RUN_CASE(case_wbb_wait())
+      `RUN_CASE(case_eight_cores())
+      `RUN_CASE(case_forward_order())
+      `RUN_CASE(case_forward_missing_owner())
+      `RUN_CASE(case_ack_frees_entry())
+      `RUN_CASE(case_acks_before_fill())
+      `RUN_CASE(case_release_by_event())
+      `RUN_CASE(case_p1_hold())
+      `RUN_CASE(case_reset_in_p1())
+      `RUN_CASE(case_snoop_data_race())
+      `RUN_CASE(case_poisoned_snoop())
+      `RUN_CASE(case_handon_meets_request())
+      `RUN_CASE(case_ack_with_request())
+      `RUN_CASE(case_fill_with_ack())
+      `RUN_CASE(case_random(30000))
     end
 
     check(err_expect.size() == 0, $sformatf(
@@ -3504,6 +3515,8 @@ module tb;
              handon_lookups);
     finish("tracker");
   end
+
+`undef RUN_CASE
 
   // what was still open when a check failed
   final begin

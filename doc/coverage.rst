@@ -78,15 +78,15 @@ function. In the tracker testbench it grew to about 302,000 lines, which gcc
 took 35 minutes to compile on an idle machine. Under Verilator the tracker's
 cases therefore run as the single branch of a fork (``RUN_CASE`` in
 ``dv/tests/tracker/tb.sv``), which Verilator builds as a function of its own.
-The largest of these has about 21,600 lines, and the model compiles in under
-6 minutes with three jobs, most of which goes into the testbench's clocked
-process (about 121,000 lines). Verilator starts the branch at once and resumes the initial
-block when it ends, so the order of events is that of a call, and the runs
-print the same counts as with plain calls. The regression simulator schedules the
-branch and the join among the other processes of the time step, which changes
-the run, so there the cases are called directly. ``/*verilator
-no_inline_task*/`` is no alternative, because Verilator refuses it (IMPURE) on
-a task that uses variables of its module.
+The largest of these has about 21,600 lines, and the model compiles in under 6
+minutes with three jobs, most of which goes into the testbench's clocked
+process (about 121,000 lines). Verilator starts the branch at once and resumes
+the initial block when it ends, so the order of events is that of a call, and
+the runs print the same counts as with plain calls. The regression simulator
+schedules the branch and the join among the other processes of the time step,
+which changes the run, so there the cases are called directly.
+``/*verilator no_inline_task*/`` is no alternative, because Verilator refuses
+it (IMPURE) on a task that uses variables of its module.
 
 ``make coverage ONLY=name1,name2`` builds and runs only the named tests, as
 ``make test`` does. Its gate then fails on the points that those tests do

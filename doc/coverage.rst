@@ -705,10 +705,8 @@ several points as a branch, once for each instance of its module.
 ``build/coverage/summary.txt`` lists the figure of each file and
 ``build/coverage/annotate/`` shows each line and point.
 
-Most of the time goes into the C++ compile of the two largest models. The
-tracker's unit testbench runs its directed cases from one initial block,
-which Verilator turns into a single function of about 300,000 lines, and
-gcc took over 35 minutes on it in the CI run above, beside the other steps
-on a loaded machine. The coverage step was the last to end, and the whole
-run ended with 211 passed and 0 failed. ``COVERAGE_JOBS`` can be raised
-where more cores are free.
+The figures above come from a CI run made before the tracker's cases were
+forked in the coverage build, when gcc took over 35 minutes on the tracker
+model beside the other steps on a loaded machine. That run ended with 211
+passed and 0 failed. The forked cases give the same runs and logs, so the
+figures stand. ``COVERAGE_JOBS`` can be raised where more cores are free.

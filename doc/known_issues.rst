@@ -88,11 +88,6 @@ Verification gaps
        Verilator.
      - Coverage therefore builds it once and runs every test from the same
        binary.
-   * - The tracker's unit testbench took over 35 minutes to build under
-       Verilator in the last CI run, and its build ends the coverage step.
-     - Its directed cases run from one initial block, which Verilator turns
-       into one function of about 300,000 lines for gcc (``coverage.rst``,
-       Results).
    * - The home's replay rule (rule 8 of ``interface.rst``) leaves copies
        sent before a ClusterReset to the epoch check.
      - The epoch is two bits, so four cache resets within the 1,024-cycle

@@ -2,9 +2,10 @@ Registers
 =========
 
 The register block is an APB3 slave with a 12-bit byte address and 32-bit
-data. Every register is word aligned. Transfers complete with no wait
-states. An access to an address that holds no register, and a write to a
-read-only register, complete with PSLVERR asserted and change nothing.
+data. Every register is word aligned. An address whose bits [1:0] are not zero
+holds no register. Transfers complete with no wait states. An access to an
+address that holds no register, and a write to a read-only register, complete
+with PSLVERR asserted and change nothing.
 Reserved bits read as zero and ignore writes. The C header
 ``sw/bd_l2_regs.h`` gives every offset below as ``BD_L2_<REGISTER>_OFFSET``
 and every field as ``BD_L2_<REGISTER>_<FIELD>_SHIFT`` and ``_MASK``.
@@ -285,6 +286,18 @@ and then writes LOG_POP to move to the next record.
      - 7:0
      - line address bits 39:32 (PA[45:38])
 
+SOURCE is FABRIC for the port checks (CRC to STALE_EPOCH), RAC for the entry
+checks of Data, GrantX and Nack, WBB for those of WbAck, FWD for the sequence
+and legality checks of forwards and for SNP_NOT_PENDING of a snoop tag that
+names a forward entry, TRACKER for GRANTACK_NONE and the other
+SNP_NOT_PENDING, CORE for REQ_ID_BUSY, REQ_OPCODE, WB_NOT_OWNER and
+SRSP_BEAT, and ECC for the ECC syndromes.
+
+The other fields of a record about a message are taken from the message as
+received, also for a CRC error. For a core message MSG_TYPE is its opcode and
+SRC_NODE is 0. For a fabric message CORE is 0, except in a RAC record, where it
+is the core of the tag's RAC entry.
+
 Interrupt
 ---------
 
@@ -319,19 +332,21 @@ After ``rst_n`` is released the block initializes in three steps.
        the reduced build) with ``sweep_set`` counting up from 0, and every
        bank clears that directory set. No port takes a transfer.
    * - cluster reset
-     - In the next cycle FABRIC_OPEN rises and the fabric ports open. The
-       block sends ClusterReset on the outbound RSP network with ``dst`` the
-       home node, ``src`` and ``tag.cluster`` the cluster ID, and
-       ``dst_epoch`` and ``tag.epoch`` the new epoch.
+     - In the next cycle FABRIC_OPEN rises and the fabric ports open, and in
+       the cycle after that the ClusterReset is presented on the outbound RSP
+       network with ``dst`` the home node, ``src`` and ``tag.cluster`` the
+       cluster ID, and ``dst_epoch`` and ``tag.epoch`` the new epoch.
    * - open
-     - A ClusterResetAck whose ``dst_epoch`` equals the current epoch raises
-       PORTS_OPEN in the next cycle, and the core request ports open.
+     - A ClusterResetAck whose ``dst_epoch`` equals the current epoch, taken
+       on ``fab_rsp_in`` in cycle *t*, raises PORTS_OPEN and opens the core
+       request ports in cycle *t* + 2.
 
 If no matching ClusterResetAck arrives within 4,096 cycles of the
 ClusterReset being accepted, the ClusterReset is sent again, and again after
 each further 4,096 cycles. An acknowledgement that arrives while a resend
 waits for the port still opens the ports once the resend has gone. A
 ClusterResetAck with another epoch is dropped and logged as STALE_EPOCH.
-Any other message type on this path is dropped and logged as UNEXPECTED.
+Messages of other types are checked as at any other time, so a Nack, GrantX or
+Data that arrives before the ports open finds no RAC entry (NO_ENTRY).
 Once the ports are open, a further ClusterResetAck with the current epoch is
 an expected duplicate of a resend and is dropped without a report.

@@ -87,7 +87,7 @@ core (``[7:0]``) where the name starts with ``core_``.
    * - ``core_rsp_poison``
      - out
      - 8 x 1
-     - the beat's data is poisoned
+     - the beat's data is poisoned (for an ECC error see ``ecc.rst``)
    * - ``core_snp_valid``, ``core_snp_ready``
      - out, in
      - 8 x 1
@@ -182,8 +182,10 @@ Core channels
 
 A core sends RdS to read, RdX to read for ownership and Upg to upgrade an S
 copy it holds. Each request carries a transaction ID. A core may have one
-request per ID in flight and reuses the ID only after it has sent the GrantAck
-of the previous one.
+request per ID in flight. It may offer the request that reuses an ID together
+with that ID's GrantAck. If the request is taken first, it waits in the block
+until the GrantAck has been taken. A core has at most one request per line in
+flight.
 
 Every data response is two beats, beat 0 first, on consecutive transfers of
 the core's RSP channel with no other response between them. DataS grants S,
@@ -211,9 +213,10 @@ line in a write-back state until WbAck and meanwhile answers snoops for it
 with SnpAck, since the data is already on its way. It may not request the line
 again before the WbAck. A core that drops an S or E line does so silently.
 
-The L2 takes each core's SRSP messages in arrival order. A snoop response or
-GrantAck that follows a WbData takes effect after that WbData has been
-written.
+The two beats of SnpAckData and WbData are consecutive transfers of the core's
+SRSP channel with no other message between them. The L2 takes each core's SRSP
+messages in arrival order. A snoop response or GrantAck that follows a WbData
+takes effect after that WbData has been written.
 
 Fabric messages
 ---------------
@@ -411,12 +414,16 @@ Upg of a line it does not hold, and for RdX of a line it holds in S (the core
 has no copy, so it needs the data), Upg for an Upg of a line the cluster holds
 in S from a core that still holds it in S.
 The home answers exactly one of Data, GrantX or Nack per attempt. After a
-Nack the cluster retries after a random delay from a window that starts at
-``BACKOFF_BASE`` cycles and doubles per attempt up to 256, with the attempt
-number advanced by one. Each new request of a RAC entry has the entry's
-generation advanced by one and attempt 0, and so does each PutM of a
-write-back buffer entry. From ``ESC_THRESHOLD`` attempts on, the request is
-escalated and retries within the base window.
+Nack the cluster retries with the attempt number advanced by one. It draws a
+delay *d* from 1 to *W* cycles, and the retry is taken on the REQ port *d* + 3
+cycles after the Nack was taken, when the port is ready and no other request
+waits ahead of it. *W* is ``BACKOFF_BASE`` for the first retry and for
+escalated ones, doubles for each further attempt up to 256, and is 1 where
+that gives 0. Attempts numbered ``ESC_THRESHOLD`` and above are escalated, so
+0 escalates the first request, and a request stays escalated until it ends,
+whatever ``ESC_THRESHOLD`` does meanwhile. Each new request of a RAC entry has
+the entry's generation advanced by one and attempt 0, and so does each PutM of
+a write-back buffer entry.
 
 When the granted line has been written into the L2's tags and directory, the
 cluster sends Unblock with the requester tag. Later messages from the cluster
@@ -594,8 +601,8 @@ class, and is written to the error log with its syndrome.
    * - forward sequence number already seen in the window
      - ``SYN_SEQ_REPLAY``
      - replay
-   * - Data, GrantX or Nack for a RAC entry that is not waiting for an answer,
-       WbAck for a free buffer entry
+   * - Data, GrantX or Nack for a RAC entry that holds no request, not even
+       one whose fill is still being finished; WbAck for a free buffer entry
      - ``SYN_NO_ENTRY``
      - protocol
    * - generation or attempt differs from the entry's
@@ -605,8 +612,9 @@ class, and is written to the error log with its syndrome.
      - ``SYN_ADDR_MISMATCH``
      - protocol
    * - type the entry does not expect (GrantX to a GetS or GetX, Data with
-       grant S to a GetX or Upg, Data with grant 0 or M to a GetS, a second
-       answer to one attempt)
+       grant S or 0 to a GetX or Upg, Data with grant 0 or M to a GetS), any
+       answer for an entry that is not waiting for one (a second answer to one
+       attempt)
      - ``SYN_UNEXPECTED``
      - protocol
    * - forward illegal for the line's state (table below)

@@ -79,6 +79,12 @@ The syndrome is the recomputed check bits XOR the stored ones. The decoder
 Every double error gives an even-weight syndrome and is always detected.
 Three or more errors in one word may be miscorrected, as with any SECDED code.
 
+A read that finds a double error delivers the beat that holds the word
+poisoned, and sets the line's poison bit, so that every read after the bit is
+set delivers both beats poisoned until the line is written. A line written
+with either beat poisoned, from a core's write-back or snoop data or from a
+fill, is stored with both beats poisoned.
+
 Array row
 ---------
 

@@ -885,7 +885,8 @@ check result. The registered messages go to their units in the next cycle.
 The DAT port's message is also given to the RAC in the cycle it arrives,
 unchecked (``dat_port``), so that the RAC's own checks run in parallel with
 the port checks. Inbound RSP and DAT are always ready once the fabric side is
-open. FWD is ready when the forward handler has a free entry.
+open. FWD is ready while the two-entry register stage in front of the forward
+handler has room, so it takes up to 18 forwards before one is answered.
 
 Outbound messages are arbitrated round-robin per vnet, stamped with the
 source node and CRC, and leave from a port register. The REQ vnet has a

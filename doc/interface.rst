@@ -605,7 +605,8 @@ class, and is written to the error log with its syndrome.
        one whose fill is still being finished; WbAck for a free buffer entry
      - ``SYN_NO_ENTRY``
      - protocol
-   * - generation or attempt differs from the entry's
+   * - generation or attempt differs from the entry's (such as a copy of a
+       Nack, because the Nack advances the attempt)
      - ``SYN_STALE_TAG``
      - stale
    * - address differs from the entry's

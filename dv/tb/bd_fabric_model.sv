@@ -4,6 +4,7 @@ module bd_fabric_model
 (
     input logic clk,
     input logic por_n,
+    input logic rst_n,
 
     input  logic                 fab_req_out_valid,
     output logic                 fab_req_out_ready,
@@ -31,6 +32,22 @@ module bd_fabric_model
   bit out_stalled[NUM_VNETS];
   bit dat_fresh;
   longint unsigned gets_taken[logic [REQ_TAG_W-1:0]];
+  int stretch_left[NUM_VNETS];
+
+  // requests of the DUT awaiting an answer, and grants awaiting their Unblock
+  typedef struct {
+    msg_type_e msg_type;
+    line_addr_t addr;
+  } asked_t;
+
+  typedef struct {
+    req_tag_t tag;
+    longint unsigned taken;
+  } granted_t;
+
+  asked_t asked[logic [REQ_TAG_W-1:0]];
+  granted_t unblock_owed[line_addr_t];
+  line_addr_t unblocked[$];
 
   function automatic tb_msg_t from_port(vnet_e vnet, logic [FAB_DAT_W-1:0] bits);
     /*verilator no_inline_task*/
@@ -56,10 +73,58 @@ module bd_fabric_model
     return msg;
   endfunction
 
+  // Once a grant is taken, nothing about its line may leave before its Unblock, nor in the
+  // same cycle, so an Unblock counts only after every port of its cycle is checked.
+  function automatic void unblock_order(tb_msg_t msg);
+    line_addr_t addr;
+    addr = msg.hdr.addr;
+    if (msg.hdr.msg_type == MSG_CLRESET) return;
+    if (msg.vnet == VNET_REQ) asked[msg.hdr.tag] = '{msg.hdr.msg_type, addr};
+    if (msg.hdr.msg_type == MSG_UNBLOCK) asked.delete(msg.hdr.tag);
+    if (!unblock_owed.exists(addr)) return;
+    if (msg.hdr.msg_type == MSG_UNBLOCK && msg.hdr.tag == unblock_owed[addr].tag) begin
+      unblocked.push_back(addr);
+      return;
+    end
+    fail("fabric", $sformatf("%s sent while the Unblock for the grant taken at cycle %0d waits",
+                             msg_text(msg), unblock_owed[addr].taken));
+  endfunction
+
+  // a grant the DUT's checks let through: a good copy that answers a request still open
+  function automatic void grant_taken(tb_msg_t msg);
+    asked_t request;
+    bit grant;
+    if (msg.crc != msg_crc(msg) || msg.vnet != msg_vnet(msg.hdr.msg_type) ||
+        int'(msg.hdr.dst) != DUT_NODE || !asked.exists(msg.hdr.tag))
+      return;
+    request = asked[msg.hdr.tag];
+    if (request.addr != msg.hdr.addr) return;
+    case (msg.hdr.msg_type)
+      MSG_NACK: begin
+        if (msg.hdr.src != HOME_NODE) return;
+        grant = 0;
+      end
+      MSG_GRANTX: begin
+        if (request.msg_type != MSG_UPG || msg.hdr.src != HOME_NODE) return;
+        grant = 1;
+      end
+      MSG_DATA: begin
+        if (int'(msg.hdr.src) == DUT_NODE || msg.hdr.grant == GRANT_NONE) return;
+        if (msg.hdr.grant == GRANT_S && request.msg_type != MSG_GETS) return;
+        if (msg.hdr.grant == GRANT_M && request.msg_type == MSG_GETS) return;
+        grant = 1;
+      end
+      default: return;
+    endcase
+    asked.delete(msg.hdr.tag);
+    if (grant) unblock_owed[msg.hdr.addr] = '{msg.hdr.tag, cycle};
+  endfunction
+
   function automatic void take_from_dut(vnet_e vnet, logic [FAB_DAT_W-1:0] bits);
     tb_msg_t msg;
     msg = from_port(vnet, bits);
     if (!check_dut_msg(msg)) return;
+    unblock_order(msg);
     dut_sent.push_back(msg);
     dut_sent_cycle.push_back(cycle);
     if (timing_on && msg.hdr.msg_type == MSG_GETS) begin
@@ -82,6 +147,17 @@ module bd_fabric_model
 
   // ready toward the DUT: REQ may wait long, RSP and DAT only for a cycle
   function automatic bit out_ready(vnet_e vnet);
+    if (out_hold[vnet]) return 0;
+    if (out_stretch_pct > 0) begin
+      if (stretch_left[vnet] > 0) begin
+        stretch_left[vnet]--;
+        return 0;
+      end
+      if (chance(out_stretch_pct)) begin
+        stretch_left[vnet] = rnd(out_stretch_max);
+        return 0;
+      end
+    end
     if (vnet == VNET_REQ) return !chance(out_stall_pct);
     if (out_stalled[vnet]) begin
       out_stalled[vnet] = 0;
@@ -92,6 +168,7 @@ module bd_fabric_model
   endfunction
 
   function automatic void delivered(vnet_e vnet);
+    grant_taken(shown[vnet]);
     if (shown[vnet].fault != 0) faults_delivered++;
     else if (shown[vnet].hdr.msg_type == MSG_CLRESETACK) begin
       cluster_acks++;
@@ -139,10 +216,14 @@ module bd_fabric_model
       for (int v = 0; v < NUM_VNETS; v++) begin
         showing[v] = 0;
         out_stalled[v] = 0;
+        stretch_left[v] = 0;
         for (int n = 0; n < NUM_NODES; n++) bag[n][v].delete();
       end
       dut_history.delete();
       gets_taken.delete();
+      asked.delete();
+      unblock_owed.delete();
+      unblocked.delete();
       dat_fresh = 0;
       fab_req_out_ready <= 1'b0;
       fab_rsp_out_ready <= 1'b0;
@@ -151,6 +232,11 @@ module bd_fabric_model
       fab_rsp_in_valid  <= 1'b0;
       fab_dat_in_valid  <= 1'b0;
     end else begin
+      if (!rst_n) begin
+        asked.delete();
+        unblock_owed.delete();
+        unblocked.delete();
+      end
       if (fab_dat_in_valid && dat_fresh) begin
         dat_fresh = 0;
         if (timing_on) dat_presented(shown[VNET_DAT]);
@@ -162,6 +248,7 @@ module bd_fabric_model
       if (fab_rsp_out_valid && fab_rsp_out_ready)
         take_from_dut(VNET_RSP, FAB_DAT_W'(fab_rsp_out_msg));
       if (fab_dat_out_valid && fab_dat_out_ready) take_from_dut(VNET_DAT, fab_dat_out_msg);
+      while (unblocked.size() > 0) unblock_owed.delete(unblocked.pop_front());
       fab_req_out_ready <= out_ready(VNET_REQ);
       fab_rsp_out_ready <= out_ready(VNET_RSP);
       fab_dat_out_ready <= out_ready(VNET_DAT);

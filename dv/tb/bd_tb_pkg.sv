@@ -29,6 +29,11 @@ package bd_tb_pkg;
   bit fabric_in_order = 0;
   bit trace = 0;
 
+  // outbound ready held low by a directed test, or in random stretches
+  bit out_hold[NUM_VNETS];
+  int out_stretch_pct = 0;
+  int out_stretch_max = 0;
+
   // poisoned data is counted instead of failing the test
   bit poison_ok = 0;
   int l1_poisoned_beats = 0;

@@ -204,6 +204,12 @@ module bd_tb_tests
   endtask
 
   task automatic power_on();
+    power_on_release();
+    wait_open();
+  endtask
+
+  // the whole reset, released without waiting for the REQ ports
+  task automatic power_on_release();
     por_n <= 1'b0;
     model_por_n <= 1'b0;
     rst_n <= 1'b0;
@@ -218,7 +224,6 @@ module bd_tb_tests
     model_por_n <= 1'b1;
     rst_n <= 1'b1;
     apb_rst_n <= 1'b1;
-    wait_open();
   endtask
 
   // waiting for agents
@@ -3657,6 +3662,11 @@ module bd_tb_tests
 
   // a cache reset alone, with the L1s emptied
   task automatic cache_reset();
+    cache_reset_release();
+    wait_open();
+  endtask
+
+  task automatic cache_reset_release();
     rst_n <= 1'b0;
     dut_was_reset = 1;
     cluster_acked = 0;
@@ -3664,7 +3674,6 @@ module bd_tb_tests
     shadow_lose_all();
     cycles(10);
     rst_n <= 1'b1;
-    wait_open();
   endtask
 
   // one report a time, so the log order follows the injection order
@@ -4680,6 +4689,8 @@ module bd_tb_tests
     reset_poisoned.delete();
   endfunction
 
+  `include "dv/tb/bd_tb_tests_ports.svh"
+
   bit test_started;
   bit test_claimed;
 
@@ -4800,6 +4811,9 @@ module bd_tb_tests
   `BD_TEST("reset_power_writeback", test_reset_power_writeback())
   `BD_TEST("reset_apb_writeback", test_reset_apb_writeback())
   `BD_TEST("capped_window", test_capped_window())
+  `BD_TEST("reset_ack_resend", test_reset_ack_resend())
+  `BD_TEST("unblock_order", test_unblock_order())
+  `BD_TEST("unblock_order_random", test_unblock_order_random())
 
 `undef BD_TEST
 

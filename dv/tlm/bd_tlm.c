@@ -169,6 +169,8 @@ static int epoch, epoch_known;
 static int por_in_reset;
 static int creset_sent, creset_acked;
 static int64_t creset_cycle, creset_ack_cycle;
+/* first core request after the ack, 0 for none */
+static int64_t creset_req_cycle;
 
 static line_t **table;
 static int table_bits, table_used;
@@ -939,7 +941,7 @@ static void clear_state(void) {
   memset(snp, 0, sizeof snp);
   memset(srsp_half, 0, sizeof srsp_half);
   creset_sent = creset_acked = 0;
-  creset_cycle = creset_ack_cycle = 0;
+  creset_cycle = creset_ack_cycle = creset_req_cycle = 0;
 }
 
 /* DPI entry points */
@@ -1018,6 +1020,7 @@ static int gate(const char *chan, int core_req) {
     violation(chan, "expected no request before ClusterResetAck; seen a transfer");
     return 0;
   }
+  if (core_req && !creset_req_cycle) creset_req_cycle = now;
   return 1;
 }
 
@@ -1337,6 +1340,12 @@ void bd_tlm_fab_out(int64_t cycle, int64_t offered, int vnet, const svBitVecVal 
       else if (h.dst_epoch != epoch)
         violation(chan, "expected the repeated ClusterReset with epoch %d; seen epoch %d", epoch,
                   h.dst_epoch);
+      /* an ack that meets a waiting resend opens the ports only once the resend has gone */
+      if (creset_acked && offered <= creset_ack_cycle && creset_req_cycle)
+        violation("core REQ", "expected no request before the ClusterReset offered at cycle %lld, "
+                  "ahead of its ClusterResetAck (cycle %lld), was transferred at cycle %lld; seen "
+                  "one at cycle %lld", (long long)offered, (long long)creset_ack_cycle,
+                  (long long)now, (long long)creset_req_cycle);
       creset_cycle = now;
       return;
     }

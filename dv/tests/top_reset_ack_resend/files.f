@@ -1,0 +1,2 @@
+-f dv/tb/files.f
++test=reset_ack_resend

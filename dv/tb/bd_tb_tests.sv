@@ -4814,6 +4814,8 @@ module bd_tb_tests
   `BD_TEST("reset_ack_resend", test_reset_ack_resend())
   `BD_TEST("unblock_order", test_unblock_order())
   `BD_TEST("unblock_order_random", test_unblock_order_random())
+  `BD_TEST("slow_core_bank", test_slow_core_bank())
+  `BD_TEST("log_same_cycle", test_log_same_cycle())
 
 `undef BD_TEST
 

@@ -253,3 +253,298 @@
     out_stretch_pct = 0;
     read_back_pool();
   endtask
+
+  // A hit may take the no-load hit latency of the requirements (8 cycles) plus one bank pass
+  // for each request of the closed core that can be ahead of it (one per ID).
+  localparam int HIT_BOUND = 8 + (1 << TXN_ID_W);
+
+  // A replay may also take the three cycles from a GrantAck to its lock's release and the
+  // waiter's pass in P0 (cycles 127 to 130 of the remote read budget in doc/design.rst).
+  localparam int REPLAY_BOUND = HIT_BOUND + 3;
+  localparam int SLOW_BANK = 2;
+  localparam int CLOSED_CYCLES = 1500;
+
+  // lines the cluster holds in S beside another cluster, with no L1 copy
+  task automatic make_shared(line_addr_t lines[$]);
+    make_resident(lines, 5);
+    foreach (lines[i]) remote_do(i % NUM_REMOTE, CMD_LOAD, lines[i]);
+    wait_quiet();
+  endtask
+
+  // core 0 stops taking responses and sends a read hit on every ID to the bank
+  task automatic close_core(line_addr_t reads[$]);
+    rsp_hold[0] = 1;
+    foreach (reads[i]) core_do(0, CMD_LOAD, reads[i]);
+    for (int waited = 0; waited < 200; waited++) begin
+      int taken;
+      @(posedge clk);
+      taken = 0;
+      foreach (reads[i]) if (seen_index(SEEN_CORE_REQ, 0, reads[i]) >= 0) taken++;
+      if (taken == reads.size()) break;
+    end
+    cycles(30);
+  endtask
+
+  // the first beat of a core's response for a line at or after a cycle, or -1
+  task automatic wait_first_beat(int core, line_addr_t addr, longint unsigned from, int limit,
+                                 output int at);
+    at = -1;
+    for (int waited = 0; waited < limit && at < 0; waited++) begin
+      @(posedge clk);
+      at = seen_cycle(SEEN_CORE_DATA, core, addr, from);
+    end
+  endtask
+
+  task automatic open_core(line_addr_t reads[$]);
+    rsp_hold[0] = 0;
+    wait_cores();
+    foreach (reads[i]) core_do(0, CMD_EVICT, reads[i]);
+    wait_quiet();
+  endtask
+
+  // A core that holds its response port closed must not stop another core's hits in the same
+  // bank, whether they arrive fresh or replay after a line lock.
+  task automatic test_slow_core_bank();
+    line_addr_t reads[$];
+    line_addr_t hit;
+    line_addr_t locked;
+    longint unsigned asked;
+    int released;
+    int taken;
+    int beat;
+    line_addr_t others[$];
+    quiet_channels();
+    power_on();
+    port_watch = 1;
+    for (int i = 0; i < (1 << TXN_ID_W); i++) reads.push_back(line_at(SLOW_BANK, 20 + i, 'hF00 + i));
+    hit = line_at(SLOW_BANK, 30, 'hF10);
+    locked = line_at(SLOW_BANK, 31, 'hF11);
+    others = '{hit, locked};
+    make_shared(reads);
+    make_shared(others);
+
+    // a fresh hit of core 1
+    close_core(reads);
+    asked = cycle;
+    core_do(1, CMD_LOAD, hit);
+    wait_first_beat(1, hit, asked, CLOSED_CYCLES, beat);
+    taken = seen_cycle(SEEN_CORE_REQ, 1, hit, asked);
+    $display("core 1 hit: request taken at %0d, first beat at %0d, core 0 closed", taken, beat);
+    expect_that(beat >= 0 && beat - taken <= HIT_BOUND, $sformatf(
+                "core 1's hit on %s taken at cycle %0d not answered within %0d cycles while core 0 holds %0d reads of bank %0d with its RSP port closed (first beat %0s)",
+                hex_addr(hit), taken, HIT_BOUND, reads.size(), SLOW_BANK,
+                beat < 0 ? $sformatf("not within %0d cycles", CLOSED_CYCLES) :
+                    $sformatf("at cycle %0d", beat)));
+    open_core(reads);
+    core_run(1, CMD_EVICT, hit);
+
+    // a hit of core 1 that waits on core 2's line lock and replays once it is released
+    srsp_hold[2] = 1;
+    core_do(2, CMD_LOAD, locked);
+    for (int waited = 0; waited < 200 && get_state(2, locked) == CL_I; waited++) @(posedge clk);
+    expect_that(get_state(2, locked) != CL_I, "core 2 did not get the line it locks");
+    close_core(reads);
+    asked = cycle;
+    core_do(1, CMD_LOAD, locked);
+    cycles(40);
+    expect_that(seen_cycle(SEEN_CORE_DATA, 1, locked, asked) < 0,
+                "core 1 was answered before core 2's GrantAck");
+    srsp_hold[2] = 0;
+    for (int waited = 0; waited < 100 && seen_cycle(SEEN_GRANTACK, 2, locked) < 0; waited++)
+      @(posedge clk);
+    released = seen_cycle(SEEN_GRANTACK, 2, locked);
+    wait_first_beat(1, locked, asked, CLOSED_CYCLES, beat);
+    $display("core 1 replay: GrantAck of core 2 taken at %0d, first beat at %0d, core 0 closed",
+             released, beat);
+    expect_that(beat >= 0 && released >= 0 && beat - released <= REPLAY_BOUND, $sformatf(
+                "core 1's hit on %s not answered within %0d cycles of the GrantAck that releases its lock, taken at cycle %0d, while core 0 holds %0d reads of bank %0d with its RSP port closed (first beat %0s)",
+                hex_addr(locked), REPLAY_BOUND, released, reads.size(), SLOW_BANK,
+                beat < 0 ? $sformatf("not within %0d cycles", CLOSED_CYCLES) :
+                    $sformatf("at cycle %0d", beat)));
+    open_core(reads);
+    wait_quiet();
+    foreach (reads[i]) remote_do(i % NUM_REMOTE, CMD_LOAD, reads[i]);
+    wait_quiet();
+  endtask
+
+  // one report of each source that a message at the ports can raise, by LOG_DATA0.SOURCE
+  typedef enum int {
+    REPORT_FABRIC,
+    REPORT_CORE,
+    REPORT_TRACKER,
+    REPORT_RAC,
+    REPORT_FWD,
+    REPORT_WBB,
+    NUM_REPORTS
+  } report_e;
+
+  localparam syndrome_e REPORT_SYNDROME[NUM_REPORTS] = '{
+      SYN_BAD_TYPE,
+      SYN_REQ_OPCODE,
+      SYN_GRANTACK_NONE,
+      SYN_NO_ENTRY,
+      SYN_SEQ_WINDOW,
+      SYN_NO_ENTRY
+  };
+
+  line_addr_t report_line;
+
+  function automatic req_tag_t own_tag(int entry);
+    req_tag_t tag;
+    tag = '0;
+    tag.cluster = cluster_t'(DUT_NODE);
+    tag.epoch = dut_epoch;
+    tag.entry = RAC_W'(entry);
+    return tag;
+  endfunction
+
+  // the undefined type goes on the port that the other report does not use
+  function automatic void raise_report(report_e kind, vnet_e fabric_port);
+    tb_msg_t msg;
+    raw_core_t raw;
+    case (kind)
+      REPORT_FABRIC: begin
+        msg = make_msg(MSG_NACK, HOME_NODE, DUT_NODE, report_line, own_tag(7));
+        msg.hdr.msg_type = msg_type_e'(5'd7);
+        msg.vnet = fabric_port;
+        fabric_inject(msg);
+      end
+      REPORT_CORE: begin
+        raw = '{srsp: 0, op: 2'd3, id: txn_id_t'(6), tag: '0, addr: report_line};
+        l1_raw[5].push_back(raw);
+      end
+      REPORT_TRACKER: begin
+        raw = '{srsp: 1, op: SRSP_GRANTACK, id: txn_id_t'(2), tag: '0, addr: report_line};
+        l1_raw[6].push_back(raw);
+      end
+      REPORT_RAC: begin
+        msg = make_msg(MSG_DATA, HOME_NODE, DUT_NODE, report_line, own_tag(40));
+        msg.hdr.grant = GRANT_S;
+        msg.data = make_line(report_line, 0);
+        fabric_inject(msg);
+      end
+      REPORT_FWD: begin
+        req_tag_t tag;
+        tag = '0;
+        tag.cluster = 3'd1;
+        msg = make_msg(MSG_FWDGETS, HOME_NODE, DUT_NODE, report_line, tag);
+        msg.hdr.seq = SEQ_W'(200);
+        msg.hdr.dst_epoch = dut_epoch;
+        fabric_inject(msg);
+      end
+      default: begin
+        msg = make_msg(MSG_WBACK, HOME_NODE, DUT_NODE, report_line, own_tag(3));
+        fabric_inject(msg);
+      end
+    endcase
+  endfunction
+
+  function automatic vnet_e fabric_port_beside(report_e other);
+    return other inside {REPORT_WBB} ? VNET_FWD : VNET_RSP;
+  endfunction
+
+  // empty log, counters, overflow and interrupt status
+  task automatic clear_log();
+    logic [APB_DATA_W-1:0] status;
+    reg_read(REG_LOG_STATUS, status);
+    repeat (int'(status[4:0])) reg_write(REG_LOG_POP, 32'h1);
+    reg_write(REG_CNT_CLEAR, 32'h1FF);
+    reg_write(REG_IRQ_STATUS, 32'hFF);
+    reg_expect(REG_LOG_STATUS, '0, "LOG_STATUS after the clear");
+    expect_that(!irq, "irq still asserted after the clear");
+  endtask
+
+  // cycles from a report's message at the port to the interrupt it raises
+  task automatic report_delay(report_e kind, vnet_e fabric_port, output int delay);
+    longint unsigned start;
+    logic [APB_DATA_W-1:0] data;
+    clear_log();
+    @(negedge clk);
+    raise_report(kind, fabric_port);
+    start = cycle;
+    delay = -1;
+    for (int waited = 0; waited < 60 && delay < 0; waited++) begin
+      @(posedge clk);
+      if (irq) delay = int'(cycle - start);
+    end
+    cycles(20);
+    reg_read(REG_LOG_STATUS, data);
+    expect_that(data == 32'h1, $sformatf("LOG_STATUS %h after one %s report", data, kind.name()));
+    reg_read(REG_LOG_DATA0, data);
+    expect_that(data[4:0] == REPORT_SYNDROME[kind] && int'(data[10:8]) == int'(kind), $sformatf(
+                "LOG_DATA0 %h after one %s report, expected syndrome %s source %0d", data,
+                kind.name(), REPORT_SYNDROME[kind].name(), int'(kind)));
+    expect_that(delay >= 0, $sformatf("no interrupt from a %s report", kind.name()));
+  endtask
+
+  // Two reports, the second message offset cycles after the first. Returns whether they met.
+  task automatic report_pair(report_e first, report_e second, int offset, output bit met);
+    logic [APB_DATA_W-1:0] status;
+    logic [APB_DATA_W-1:0] data;
+    report_e kept;
+    vnet_e port;
+    clear_log();
+    port = fabric_port_beside(first == REPORT_FABRIC ? second : first);
+    @(negedge clk);
+    if (offset >= 0) raise_report(first, port);
+    else raise_report(second, port);
+    repeat (offset >= 0 ? offset : -offset) @(negedge clk);
+    if (offset >= 0) raise_report(second, port);
+    else raise_report(first, port);
+    cycles(40);
+    reg_read(REG_LOG_STATUS, status);
+    met = status[4:0] == 5'd1 && status[31:16] == 16'd1;
+    expect_that(met || status == 32'h2, $sformatf(
+                "LOG_STATUS %h after a %s and a %s report %0d cycles apart", status, first.name(),
+                second.name(), offset));
+    if (!met) return;
+    kept = first < second ? first : second;
+    reg_read(REG_LOG_DATA0, data);
+    expect_that(int'(data[10:8]) == int'(kept) && data[4:0] == REPORT_SYNDROME[kept], $sformatf(
+                "LOG_DATA0 %h (source %0d, syndrome %0d) kept of a %s and a %s report in one cycle, expected source %0d",
+                data, data[10:8], data[4:0], first.name(), second.name(), int'(kept)));
+  endtask
+
+  localparam int MEET_SPREAD = 4;
+
+  // Every pair of sources is raised in one cycle, found around the offset at which their
+  // interrupts line up, and the log must keep the lower source.
+  task automatic test_log_same_cycle();
+    int delay[NUM_REPORTS][NUM_VNETS];
+    power_on();
+    quiet_channels();
+    report_line = line_at(1, 33, 'hF40);
+    reg_write(REG_IRQ_ENABLE, 32'hFF);
+    for (int k = 0; k < NUM_REPORTS; k++) begin
+      report_e kind;
+      kind = report_e'(k);
+      report_delay(kind, VNET_RSP, delay[k][VNET_RSP]);
+      $display("%s: interrupt %0d cycles after the message", kind.name(), delay[k][VNET_RSP]);
+    end
+    report_delay(REPORT_FABRIC, VNET_FWD, delay[REPORT_FABRIC][VNET_FWD]);
+    for (int first = 0; first < NUM_REPORTS; first++)
+    for (int second = first + 1; second < NUM_REPORTS; second++) begin
+      int centre;
+      int meets;
+      vnet_e port;
+      report_e one;
+      report_e other;
+      one = report_e'(first);
+      other = report_e'(second);
+      port = fabric_port_beside(first == REPORT_FABRIC ? other : one);
+      centre = delay[first][first == REPORT_FABRIC ? port : VNET_RSP] - delay[second][VNET_RSP];
+      meets = 0;
+      for (int offset = centre - MEET_SPREAD; offset <= centre + MEET_SPREAD; offset++) begin
+        bit met;
+        report_pair(one, other, offset, met);
+        if (met) begin
+          meets++;
+          $display("%s and %s met with the second message %0d cycles after the first", one.name(),
+                   other.name(), offset);
+        end
+      end
+      expect_that(meets > 0, $sformatf("%s and %s never met, offsets %0d to %0d", one.name(),
+                                       other.name(), centre - MEET_SPREAD, centre + MEET_SPREAD));
+    end
+    clear_log();
+  endtask

@@ -1,0 +1,2 @@
+-f dv/tb/files.f
++test=log_same_cycle

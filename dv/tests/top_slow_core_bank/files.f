@@ -1,0 +1,2 @@
+-f dv/tb/files.f
++test=slow_core_bank

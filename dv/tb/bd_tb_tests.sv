@@ -4816,6 +4816,7 @@ module bd_tb_tests
   `BD_TEST("unblock_order_random", test_unblock_order_random())
   `BD_TEST("slow_core_bank", test_slow_core_bank())
   `BD_TEST("log_same_cycle", test_log_same_cycle())
+  `BD_TEST("esc_threshold_write", test_esc_threshold_write())
 
 `undef BD_TEST
 

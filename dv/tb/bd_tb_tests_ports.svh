@@ -548,3 +548,85 @@
     end
     clear_log();
   endtask
+
+  // ESC_THRESHOLD goes from 0 to 15 around a read that the home Nacks, with the write's access
+  // phase swept over the cycles around the request. Attempts from ESC_THRESHOLD on are
+  // escalated, and a request once escalated stays so.
+  localparam int ESC_SWEEP = 26;
+
+  task automatic test_esc_threshold_write();
+    int window_seen;
+    quiet_channels();
+    power_on();
+    port_watch = 1;
+    window_seen = 0;
+    for (int delay = 0; delay < ESC_SWEEP; delay++) begin
+      line_addr_t line;
+      int mark;
+      int asked;
+      longint unsigned written;
+      int offset;
+      int gets[$];
+      line = line_at(3, 50 + delay, 'hF80 + delay);
+      reg_write(REG_ESC_THRESHOLD, 32'h0);
+
+      // another cluster keeps the line busy at the home
+      remote_unblock_delay = 400;
+      remote_do(1, CMD_STORE, line);
+      wait_home_busy(200);
+      cycles(3 * fabric_lat + 40);
+      remote_unblock_delay = 0;
+
+      mark = dut_sent.size();
+      written = 0;
+      fork
+        begin
+          @(negedge clk);
+          cycles(8);
+          core_do(6, CMD_LOAD, line);
+        end
+        begin
+          cycles(delay);
+          reg_write(REG_ESC_THRESHOLD, 32'hF);
+          written = cycle;
+        end
+      join
+      wait_core(6);
+      wait_quiet();
+      asked = seen_cycle(SEEN_CORE_REQ, 6, line);
+      offset = int'(written) - asked;
+      for (int i = mark; i < dut_sent.size(); i++)
+      if (dut_sent[i].hdr.msg_type == MSG_GETS && dut_sent[i].hdr.addr == line) gets.push_back(i);
+      $display("ESC_THRESHOLD written %0d cycles after the RdS: %0d attempts, escalated %s",
+               offset, gets.size(), escalated_text(gets));
+      expect_that(gets.size() >= 2, $sformatf(
+                  "write %0d cycles after the RdS: %0d GetS for %s, expected a retry", offset,
+                  gets.size(), hex_addr(line)));
+      if (gets.size() == 0) continue;
+      if (offset <= 0)
+        expect_that(!dut_sent[gets[0]].hdr.tag.escalated, $sformatf(
+                    "write %0d cycles after the RdS: attempt 0 escalated with ESC_THRESHOLD 15",
+                    offset));
+      if (dut_sent_cycle[gets[0]] < written)
+        expect_that(dut_sent[gets[0]].hdr.tag.escalated, $sformatf(
+                    "write %0d cycles after the RdS: attempt 0, sent at cycle %0d with ESC_THRESHOLD 0, not escalated",
+                    offset, dut_sent_cycle[gets[0]]));
+      else if (offset > 0) window_seen++;
+      for (int k = 1; k < gets.size(); k++)
+        expect_that(!dut_sent[gets[k-1]].hdr.tag.escalated || dut_sent[gets[k]].hdr.tag.escalated,
+                    $sformatf(
+                    "write %0d cycles after the RdS (cycle %0d): %s at cycle %0d follows the escalated attempt %0d",
+                    offset, written, msg_text(dut_sent[gets[k]]), dut_sent_cycle[gets[k]],
+                    dut_sent[gets[k-1]].hdr.tag.attempt));
+      remote_do(0, CMD_LOAD, line);
+      wait_quiet();
+    end
+    expect_that(window_seen > 0, "no write fell between the RdS and its GetS");
+  endtask
+
+  function automatic string escalated_text(int gets[$]);
+    string text;
+    text = "";
+    foreach (gets[i]) text = {text, dut_sent[gets[i]].hdr.tag.escalated ? "1" : "0"};
+    return text;
+  endfunction

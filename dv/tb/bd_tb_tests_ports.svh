@@ -47,8 +47,8 @@
 
   // ClusterResets of an earlier epoch are taken out of the fabric before they reach the home
   function automatic void drop_held_resets();
-    bag[HOME_NODE][VNET_RSP] = bag[HOME_NODE][VNET_RSP].find(item) with (
-        item.hdr.msg_type != MSG_CLRESET);
+    for (int i = bag[HOME_NODE][VNET_RSP].size() - 1; i >= 0; i--)
+    if (bag[HOME_NODE][VNET_RSP][i].hdr.msg_type == MSG_CLRESET) bag[HOME_NODE][VNET_RSP].delete(i);
   endfunction
 
   int resets_from = 0;

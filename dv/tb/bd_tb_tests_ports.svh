@@ -375,6 +375,7 @@
     REPORT_RAC,
     REPORT_FWD,
     REPORT_WBB,
+    REPORT_ECC,
     NUM_REPORTS
   } report_e;
 
@@ -384,10 +385,14 @@
       SYN_GRANTACK_NONE,
       SYN_NO_ENTRY,
       SYN_SEQ_WINDOW,
-      SYN_NO_ENTRY
+      SYN_NO_ENTRY,
+      SYN_ECC_CORRECTED
   };
 
+  localparam int ECC_READER = 7;
+
   line_addr_t report_line;
+  line_addr_t ecc_line;
 
   function automatic req_tag_t own_tag(int entry);
     req_tag_t tag;
@@ -432,10 +437,11 @@
         msg.hdr.dst_epoch = dut_epoch;
         fabric_inject(msg);
       end
-      default: begin
+      REPORT_WBB: begin
         msg = make_msg(MSG_WBACK, HOME_NODE, DUT_NODE, report_line, own_tag(3));
         fabric_inject(msg);
       end
+      default: core_do(ECC_READER, CMD_LOAD, ecc_line);
     endcase
   endfunction
 
@@ -443,9 +449,11 @@
     return other inside {REPORT_WBB} ? VNET_FWD : VNET_RSP;
   endfunction
 
-  // empty log, counters, overflow and interrupt status
+  // empty log, counters, overflow and interrupt status, and the ECC line out of its reader's L1
   task automatic clear_log();
     logic [APB_DATA_W-1:0] status;
+    wait_core(ECC_READER);
+    if (get_state(ECC_READER, ecc_line) != CL_I) core_run(ECC_READER, CMD_EVICT, ecc_line);
     reg_read(REG_LOG_STATUS, status);
     repeat (int'(status[4:0])) reg_write(REG_LOG_POP, 32'h1);
     reg_write(REG_CNT_CLEAR, 32'h1FF);
@@ -514,6 +522,16 @@
     power_on();
     quiet_channels();
     report_line = line_at(1, 33, 'hF40);
+
+    // A single error is planted in a line that the cluster then shares with another cluster,
+    // so every read hit of the line reports it. FLIP 0 then disarms the other banks.
+    ecc_line = line_at(0, 34, 'hF48);
+    core_run(4, CMD_STORE, ecc_line);
+    reg_write(REG_ECC_INJECT, 32'h101);
+    core_run(4, CMD_EVICT, ecc_line);
+    reg_write(REG_ECC_INJECT, 32'h100);
+    remote_run(0, CMD_LOAD, ecc_line);
+    wait_quiet();
     reg_write(REG_IRQ_ENABLE, 32'hFF);
     for (int k = 0; k < NUM_REPORTS; k++) begin
       report_e kind;

@@ -1,7 +1,5 @@
-  // cycles are those of the edges that sample each event, so a transfer and a
-  // ready or register value compare directly
-
-  // first edge with a core REQ port ready since the last cache reset
+  // First edge with a core REQ port ready since the last cache reset. Events are labelled with
+  // the cycle of the edge that samples them, as the fabric model labels its transfers.
   bit ready_seen;
   longint unsigned ready_rose;
 
@@ -273,13 +271,15 @@
 
   // core 0 stops taking responses and sends a read hit on every ID to the bank
   task automatic close_core(line_addr_t reads[$]);
+    longint unsigned start;
+    start = cycle;
     rsp_hold[0] = 1;
     foreach (reads[i]) core_do(0, CMD_LOAD, reads[i]);
     for (int waited = 0; waited < 200; waited++) begin
       int taken;
       @(posedge clk);
       taken = 0;
-      foreach (reads[i]) if (seen_index(SEEN_CORE_REQ, 0, reads[i]) >= 0) taken++;
+      foreach (reads[i]) if (seen_index(SEEN_CORE_REQ, 0, reads[i], start) >= 0) taken++;
       if (taken == reads.size()) break;
     end
     cycles(30);

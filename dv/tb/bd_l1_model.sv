@@ -39,6 +39,7 @@ module bd_l1_model
 );
 
   localparam int NUM_IDS = 1 << TXN_ID_W;
+  localparam int FRESH_TAG = 'h10_0000;
   string name;
 
   typedef struct {
@@ -384,6 +385,7 @@ module bd_l1_model
             (requests[i].sent || (req_shown && req_current == i)))
         inv_on_upg.push_back('{core, addr, cycle, requests[i].sent ? requests[i].handshake : cycle});
     entry = line_of(addr);
+    snoops_taken++;
     note(name, $sformatf("%s %s tag %0d", hex_addr(addr), snp_op ? "SnpInv" : "SnpShared", snp_tag
          ));
     answer = SRSP_SNPACK;
@@ -439,6 +441,12 @@ module bd_l1_model
 
   function automatic line_addr_t stream_addr();
     line_addr_t addr;
+    if (stream_pick == PICK_POOL) return pool[rnd(pool.size())];
+    if (stream_pick == PICK_FRESH) begin
+      fresh_lines++;
+      return make_addr(bank_t'(rnd(NUM_BANKS)), set_t'(rnd(NUM_SETS)),
+                       tag_t'(FRESH_TAG + fresh_lines));
+    end
     if (pool.size() == 0) begin
       addr = stream_next[core];
       stream_next[core] = stream_next[core] + 1;

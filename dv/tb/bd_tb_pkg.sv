@@ -157,6 +157,17 @@ package bd_tb_pkg;
   int rc_busy[NUM_REMOTE];
   line_addr_t stream_next[NUM_CORES];
 
+  // where a streaming core finds its next line
+  typedef enum int {
+    PICK_OWN,    // pool entries of its own index modulo NUM_CORES, or its next line
+    PICK_POOL,   // any pool line
+    PICK_FRESH   // a line never streamed before, in a random bank and set
+  } stream_pick_e;
+
+  stream_pick_e stream_pick = PICK_OWN;
+  int fresh_lines = 0;
+  int snoops_taken = 0;
+
   // per-core records for directed checks
   typedef struct {
     line_addr_t addr;

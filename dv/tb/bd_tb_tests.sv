@@ -746,66 +746,29 @@ module bd_tb_tests
     wait_quiet();
   endtask
 
-  // eight cores hitting their own lines
-  task automatic measure_hits(int rdx_pct, output real rate);
-    longint unsigned start_cycle;
-    longint unsigned start_count;
-    stream_rdx_pct = rdx_pct;
-    for (int c = 0; c < NUM_CORES; c++) l1_ops_left[c] = 1500;
-    start_cycle = cycle;
-    start_count = responses_delivered + wback_delivered;
-    l1_mode = MODE_STREAM;
-    while (1) begin
-      bit done;
-      done = 1;
-      for (int c = 0; c < NUM_CORES; c++) if (l1_ops_left[c] != 0 || l1_busy[c] != 0) done = 0;
-      if (done) break;
-      @(posedge clk);
-    end
-    rate = real'(responses_delivered + wback_delivered - start_count) / real'(cycle - start_cycle);
-    l1_mode = MODE_DIRECTED;
-    wait_quiet();
-  endtask
-
-  task automatic test_hit_throughput();
-    real read_rate;
-    real mixed_rate;
-    quiet_channels();
-    pool.delete();
-    for (int i = 0; i < 16 * NUM_CORES; i++)
-      pool.push_back(line_at(i % NUM_BANKS, 32 + i, 'hA00 + i));
-    power_on();
-    foreach (pool[i]) begin
-      core_do(i % NUM_CORES, CMD_STORE, pool[i]);
-      core_do(i % NUM_CORES, CMD_EVICT, pool[i]);
-    end
-    wait_quiet();
-    measure_hits(0, read_rate);
-    measure_hits(25, mixed_rate);
-    $display("METRIC hit_accesses_per_cycle=%0.2f", read_rate);
-    $display("METRIC hit_accesses_per_cycle_rdx25=%0.2f", mixed_rate);
-    expect_that(read_rate >= 3.2, $sformatf("read hits %0.2f per cycle, target 3.2", read_rate));
-    expect_that(mixed_rate >= 3.2, $sformatf(
-                "hits with 25%% RdX %0.2f per cycle, target 3.2", mixed_rate));
-  endtask
-
   function automatic void show_split(string name, split_e which);
     $display("METRIC %s_mean=%0.2f", name, split_mean(which));
     $display("METRIC %s_max=%0d", name, split_max[which]);
   endfunction
 
-  // Each core streams reads of lines no one holds. The rate is taken between the first and
-  // the last tenth of the lines, so the ramp at either end does not count.
-  task automatic stream_remote(int per_core, output real rate);
-    longint unsigned total;
-    longint unsigned start_cycle;
-    longint unsigned stop_cycle;
-    for (int c = 0; c < NUM_CORES; c++) stream_next[c] = {8'(c + 1), 32'h0};
-    for (int c = 0; c < NUM_CORES; c++) l1_ops_left[c] = per_core;
-    total = longint'(per_core) * NUM_CORES;
-    start_cycle = 0;
-    stop_cycle = 0;
-    timing_on = 1;
+  typedef struct {
+    longint unsigned cycle;
+    longint unsigned responses;
+    longint unsigned wbacks;
+  } stream_mark_t;
+
+  // Streams until every core has done its ops. The marks are taken when a tenth of the
+  // responses are in and when all but a tenth are, so the ramp at either end does not count.
+  task automatic run_stream(longint unsigned total, output stream_mark_t start,
+                            output stream_mark_t stop);
+    longint unsigned base;
+    bit started;
+    bit stopped;
+    base = responses_delivered;
+    start = '{0, 0, 0};
+    stop = '{0, 0, 0};
+    started = 0;
+    stopped = 0;
     l1_mode = MODE_STREAM;
     while (1) begin
       bit done;
@@ -813,18 +776,49 @@ module bd_tb_tests
       for (int c = 0; c < NUM_CORES; c++) if (l1_ops_left[c] != 0 || l1_busy[c] != 0) done = 0;
       if (done) break;
       @(posedge clk);
-      if (start_cycle == 0 && responses_delivered >= total / 10) start_cycle = cycle;
-      if (stop_cycle == 0 && responses_delivered >= total - total / 10) stop_cycle = cycle;
+      if (!started && responses_delivered - base >= total / 10) begin
+        started = 1;
+        start   = '{cycle, responses_delivered, wback_delivered};
+      end
+      if (!stopped && responses_delivered - base >= total - total / 10) begin
+        stopped = 1;
+        stop    = '{cycle, responses_delivered, wback_delivered};
+      end
     end
     l1_mode = MODE_DIRECTED;
+  endtask
+
+  // each core streams reads of lines no one holds
+  task automatic stream_remote(int per_core, output stream_mark_t start, output stream_mark_t stop);
+    longint unsigned total;
+    for (int c = 0; c < NUM_CORES; c++) stream_next[c] = {8'(c + 1), 32'h0};
+    for (int c = 0; c < NUM_CORES; c++) l1_ops_left[c] = per_core;
+    total = longint'(per_core) * NUM_CORES;
+    timing_on = 1;
+    run_stream(total, start, stop);
     wait_quiet();
     timing_on = 0;
-    rate = real'(total - 2 * (total / 10)) / real'(stop_cycle - start_cycle);
     expect_that(responses_delivered == total, $sformatf(
                 "%0d lines delivered, %0d requested", responses_delivered, total));
   endtask
 
+  // every read of a remote stream must have its round trip and its block cycles
+  function automatic void show_remote_splits(string name, int reads);
+    $display("round trip %0d cycles at the ports, measured mean %0.1f over %0d reads, %0d held behind an earlier DAT",
+             round_trip, split_mean(SPLIT_TRIP), split_count[SPLIT_TRIP], trips_held);
+    show_split({name, "_req_to_gets"}, SPLIT_REQ);
+    show_split({name, "_dat_to_beat"}, SPLIT_DAT);
+    show_split({name, "_grantack_to_req"}, SPLIT_ACK);
+    expect_that(split_count[SPLIT_TRIP] == reads, $sformatf(
+                "%0d round trips measured", split_count[SPLIT_TRIP]));
+    expect_that(split_count[SPLIT_REQ] == reads && split_count[SPLIT_DAT] == reads,
+                "a request or a fill was not matched to its fabric message");
+  endfunction
+
   task automatic test_remote_bw(bit reorder);
+    stream_mark_t start;
+    stream_mark_t stop;
+    longint unsigned total;
     real rate;
     quiet_channels();
     if (round_trip == 0) round_trip = 120;
@@ -832,16 +826,10 @@ module bd_tb_tests
     fabric_in_order = !reorder;
     pool.delete();
     power_on();
-    stream_remote(500, rate);
-    $display("round trip %0d cycles at the ports, measured mean %0.1f over %0d reads, %0d held behind an earlier DAT",
-             round_trip, split_mean(SPLIT_TRIP), split_count[SPLIT_TRIP], trips_held);
-    show_split("remote_req_to_gets", SPLIT_REQ);
-    show_split("remote_dat_to_beat", SPLIT_DAT);
-    show_split("remote_grantack_to_req", SPLIT_ACK);
-    expect_that(split_count[SPLIT_TRIP] == 500 * NUM_CORES, $sformatf(
-                "%0d round trips measured", split_count[SPLIT_TRIP]));
-    expect_that(split_count[SPLIT_REQ] == 500 * NUM_CORES && split_count[SPLIT_DAT] == 500 * NUM_CORES,
-                "a request or a fill was not matched to its fabric message");
+    stream_remote(500, start, stop);
+    total = 500 * NUM_CORES;
+    rate = real'(total - 2 * (total / 10)) / real'(stop.cycle - start.cycle);
+    show_remote_splits("remote", 500 * NUM_CORES);
     if (reorder) begin
       $display("METRIC remote_lines_per_cycle_reorder=%0.3f", rate);
       return;
@@ -4751,7 +4739,6 @@ module bd_tb_tests
   `BD_TEST("victim_upg", test_victim_upg())
   `BD_TEST("nack8", test_nack8())
   `BD_TEST("grant_none", test_grant_none())
-  `BD_TEST("hit_throughput", test_hit_throughput())
   `BD_TEST("remote_bw", test_remote_bw(0))
   `BD_TEST("remote_bw_reorder", test_remote_bw(1))
   `BD_TEST("remote_latency", test_remote_latency())
@@ -4800,6 +4787,8 @@ module bd_tb_tests
   `BD_TEST("reset_power_writeback", test_reset_power_writeback())
   `BD_TEST("reset_apb_writeback", test_reset_apb_writeback())
   `BD_TEST("capped_window", test_capped_window())
+
+`include "bd_tb_tests_perf.svh"
 
 `undef BD_TEST
 

@@ -1,0 +1,3 @@
+-f dv/tb/files.f
++test=remote_random
++round_trip=120

@@ -755,7 +755,17 @@ module bd_tb_tests
     longint unsigned cycle;
     longint unsigned responses;
     longint unsigned wbacks;
+    longint split_sum[NUM_SPLITS];
+    int split_count[NUM_SPLITS];
   } stream_mark_t;
+
+  function automatic stream_mark_t mark_stream();
+    mark_stream.cycle = cycle;
+    mark_stream.responses = responses_delivered;
+    mark_stream.wbacks = wback_delivered;
+    mark_stream.split_sum = split_sum;
+    mark_stream.split_count = split_count;
+  endfunction
 
   // Streams until every core has done its ops. The marks are taken when a tenth of the
   // responses are in and when all but a tenth are, so the ramp at either end does not count.
@@ -765,8 +775,8 @@ module bd_tb_tests
     bit started;
     bit stopped;
     base = responses_delivered;
-    start = '{0, 0, 0};
-    stop = '{0, 0, 0};
+    start = mark_stream();
+    stop = start;
     started = 0;
     stopped = 0;
     l1_mode = MODE_STREAM;
@@ -778,11 +788,11 @@ module bd_tb_tests
       @(posedge clk);
       if (!started && responses_delivered - base >= total / 10) begin
         started = 1;
-        start   = '{cycle, responses_delivered, wback_delivered};
+        start   = mark_stream();
       end
       if (!stopped && responses_delivered - base >= total - total / 10) begin
         stopped = 1;
-        stop    = '{cycle, responses_delivered, wback_delivered};
+        stop    = mark_stream();
       end
     end
     l1_mode = MODE_DIRECTED;

@@ -6,9 +6,13 @@
   // lines spread evenly over the banks and sets, bank first
   function automatic void spread_lines(int count, int first_tag, ref line_addr_t lines[$]);
     lines.delete();
-    for (int i = 0; i < count; i++)
-    lines.push_back(
-        line_at(i % NUM_BANKS, (i / NUM_BANKS) % NUM_SETS, first_tag + i / (NUM_BANKS * NUM_SETS)));
+    for (int i = 0; i < count; i++) begin
+      int set;
+      int tag;
+      set = (i / NUM_BANKS) % NUM_SETS;
+      tag = first_tag + i / (NUM_BANKS * NUM_SETS);
+      lines.push_back(line_at(i % NUM_BANKS, set, tag));
+    end
   endfunction
 
   function automatic int fabric_requests();
@@ -93,6 +97,8 @@
     line_addr_t owned[$];
     real rate;
     quiet_channels();
+
+    // the fabric carries only the setup
     fabric_lat = 2;
     fabric_jitter = 0;
     spread_lines(RESIDENT_LINES[1], 'hC00, shared);
@@ -124,13 +130,21 @@
     stream_hits("hit_banked_rdx25", 25, 0, rate);
   endtask
 
+  function automatic real window_mean(stream_mark_t start, stream_mark_t stop, split_e which);
+    int count;
+    count = stop.split_count[which] - start.split_count[which];
+    return count == 0 ? 0.0 : real'(stop.split_sum[which] - start.split_sum[which]) / real'(count);
+  endfunction
+
   // RdS of fresh lines in random banks and sets, each answered a fixed round trip after its GetS
   task automatic test_remote_random();
     stream_mark_t start;
     stream_mark_t stop;
-    real rate;
+    int gets;
+    int beats;
     real to_gets;
     real to_beat;
+    real rate;
     quiet_channels();
     if (round_trip == 0) round_trip = 120;
     fabric_jitter = 0;
@@ -141,13 +155,20 @@
     stream_remote(REMOTE_READS / NUM_CORES, start, stop);
 
     rate = real'(stop.responses - start.responses) / real'(stop.cycle - start.cycle);
-    to_gets = split_mean(SPLIT_REQ);
-    to_beat = split_mean(SPLIT_DAT);
     $display("remote_random: %0d reads, %0d lines in cycles %0d to %0d, %0.4f lines per cycle",
              REMOTE_READS, stop.responses - start.responses, start.cycle, stop.cycle, rate);
-    $display("remote_random: block cycles %0.2f request to GetS + %0.2f Data to beat 0 = %0.2f",
-             to_gets, to_beat, to_gets + to_beat);
+    $display("remote_random: %0d snoops of the cores", snoops_taken);
+    gets = stop.split_count[SPLIT_REQ] - start.split_count[SPLIT_REQ];
+    beats = stop.split_count[SPLIT_DAT] - start.split_count[SPLIT_DAT];
+    to_gets = window_mean(start, stop, SPLIT_REQ);
+    to_beat = window_mean(start, stop, SPLIT_DAT);
+    $display("remote_random: block cycles, request to GetS + Data to beat 0");
+    $display("  every read: %0.2f + %0.2f", split_mean(SPLIT_REQ), split_mean(SPLIT_DAT));
+    $display("  in the window: %0.2f over %0d GetS + %0.2f over %0d beats", to_gets, gets, to_beat,
+             beats);
     show_remote_splits("remote_random", REMOTE_READS);
+    $display("METRIC remote_random_req_to_gets_window=%0.2f", to_gets);
+    $display("METRIC remote_random_dat_to_beat_window=%0.2f", to_beat);
     $display("METRIC remote_random_lines_per_cycle=%0.4f", rate);
 
     expect_that(count_sent(MSG_GETS, '0, 1) == REMOTE_READS, $sformatf(

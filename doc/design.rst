@@ -86,7 +86,7 @@ Units and files
    * - fabric in, fabric out
      - ``bd_fab_in``, ``bd_fab_out``
      - CRC, format, destination and epoch checks, vnet arbitration, CRC
-       generation
+       generation, order of messages after a line's Unblock
    * - registers
      - ``bd_regs``, ``bd_err_log``, ``bd_reset_ctl``
      - APB3, error log and counters, interrupt, directory sweep, ClusterReset,
@@ -599,7 +599,7 @@ registered event, every bank presents its P2 decision unregistered on a second
 ``bd_evt_if`` (``p2_evt``), of which the RAC uses only ``EVT_MISS``. When a
 bank's P2 decides ``EVT_MISS`` for entry r, no entry of the RAC is waiting to
 send, and the previous request of r is finished (its fill done, its Unblock
-sent and its readers served), the RAC offers the request with generation ``gen + 1``, attempt 0 and the escalation
+handed to the fabric out and its readers served), the RAC offers the request with generation ``gen + 1``, attempt 0 and the escalation
 flag set only if ``ESC_THRESHOLD`` is 0. The lowest bank goes first when
 several misses are decided in one cycle. The fabric out forms the CRC in the
 same cycle and loads the REQ port register (see `Fabric ports`_), so the
@@ -609,7 +609,8 @@ request is on the port in the cycle after P2. In that cycle the registered
 ended, are offered round-robin from registered state and take the same port
 register or its queue. A request of r is sent only once the previous request
 is finished, so line buffer r is never written while a reader still needs the
-old line, and no message about a line leaves before that line's Unblock.
+old line. A request for a line whose Unblock has not yet left, of this entry
+or of another, is held by the fabric out (see `Fabric ports`_).
 
 Answers
 ~~~~~~~
@@ -679,10 +680,19 @@ response DataS.
 Unblock and reuse
 ~~~~~~~~~~~~~~~~~
 
-Unblock is sent at ``EVT_FILL_DONE`` with the tag kept at the fill. The next
-miss of r can be decided as soon as the fill is loaded, and its request is
-sent once the previous request is finished (see `Requests`_). At no load the
+Unblock is offered to the fabric out at ``EVT_FILL_DONE`` with the tag kept
+at the fill, and the entries' Unblocks are offered round-robin. The next miss
+of r can be decided as soon as the fill is loaded, and its request is sent
+once the previous request is finished (see `Requests`_). At no load the
 Unblock leaves before the next miss of the same entry reaches P2.
+
+From the cycle its fill is loaded until the cycle its Unblock is taken by the
+fabric out, entry r holds back every REQ and DAT message about its line at
+the fabric out. The fabric out gives the RAC the line of its REQ port register
+and that of the head of its DAT queue (``bd_line_hold_if``), and the RAC
+compares both with the kept line of every entry in that span, and answers
+``req_hold`` and ``dat_hold`` in the same cycle. From the next cycle the
+fabric out covers the Unblock itself (see `Fabric ports`_).
 
 The RAC reports to the tracker through ``bd_wake_if``. All three signals are
 registered and refer to the current request of the entry.
@@ -895,6 +905,45 @@ the register is empty and the register is empty or its message is taken in
 that cycle. Otherwise the offer goes into the queue, and ``ready`` is the
 queue's space. The RSP and DAT vnets leave through a two-entry queue whose
 head is the port.
+
+The ClusterReset of the reset control enters the RSP queue like any other
+message, but its ``ready`` is given only in the cycle it is transferred on the
+port, and the arbiter passes it over while it waits in the queue. The reset
+control therefore counts a ClusterReset as sent only once it has left the
+block. Its 4,096-cycle timer starts at that transfer, and an acknowledgement taken while
+a resend waits opens the ports only in the cycle after the resend is
+transferred. Every other source counts its message as sent when the queue
+takes it.
+
+No message about a line leaves before that line's Unblock. The rule is kept
+here for every outbound message, not by each source. A REQ message in the
+port register, or a DAT message at the head of its queue, is held (its
+``valid`` low) while an Unblock of the same line is in the RSP queue or while
+the RAC reports one that it has not yet handed over (see `Unblock and
+reuse`_). The queue's Unblocks are its head and, when it holds two messages,
+the one taken last, which the fabric out keeps a copy of. A message is held
+only behind an Unblock of its own line, so no other line is delayed except
+behind a held message on the same vnet. A held message stops nothing else,
+and an Unblock never waits for REQ or DAT, so the hold cannot deadlock. The
+RSP queue keeps its order, and no answer to a forward can concern a line whose
+Unblock is due, because the home sends no forward for a line while this
+cluster's transaction on it is open (see `Cases at the fill`_).
+
+Registers, log and reset control
+--------------------------------
+
+Each unit reports into the error log through its own input of ``bd_l2``
+(``ERR_*``). The order of the inputs is not that of the SOURCE field, and one
+input can carry records of more than one SOURCE (a bank reports as CORE or
+ECC). Every report of a cycle is counted in its class. The log keeps the one
+with the lowest SOURCE, and of several with that SOURCE the one on the lowest
+input. Each report is compared with every other in parallel, and the record is
+selected with a one-hot AND-OR.
+
+The reset control sweeps the directory, sends the ClusterReset and opens the
+ports as ``registers.rst`` specifies. It counts the ClusterReset as sent when
+the fabric out gives ``ready``, which is in the cycle of the transfer on the
+port (see `Fabric ports`_).
 
 Storage
 -------

@@ -75,15 +75,17 @@ Properties
      - unbounded, k-induction with k = 6
      - pass
      - 45 s
-   * - ``bd_err_log``, 2 sources, depth 4, 3-bit counters
-     - The followed record leaves the log in order and intact. The level
-       equals records logged less records popped. Each class counter and the
-       overflow counter add the reports of the cycle (after a clear, from
-       zero) and hold at the maximum instead of wrapping.
+   * - ``bd_err_log``, 3 inputs, depth 4, 3-bit counters
+     - The record of the lowest SOURCE field, of the lowest input among
+       equals, is logged. The followed record leaves the log in order and
+       intact. The level equals records logged less records popped. Each
+       class counter and the overflow counter add the reports of the cycle
+       (after a clear, from zero) and hold at the maximum instead of
+       wrapping.
      - abc pdr
      - unbounded
      - pass
-     - 20 s
+     - 47 s
    * - ``bd_wbb``, 4 entries (``ENTRIES``), 4 banks
      - An entry is freed only by its own WbAck: the entry and generation of
        the tag, the line address, attempt 0, after its PutM left. A forward
@@ -365,7 +367,7 @@ in order, and each snoop response clears one pending bit or is reported.
 
 ``bd_err_log`` counts reports by ``syndrome_class`` of ``bd_pkg``, and the
 wrapper computes the expected class counts, the logged record (lowest
-reporting source) and the overflow count from the ports.
+SOURCE field, then lowest input) and the overflow count from the ports.
 
 ``bd_rsp_buffer`` is proved for writers that keep to the reservation
 protocol: a writer writes or gives back only a slot it was granted and has

@@ -1,7 +1,7 @@
 module bd_err_log_formal
   import bd_pkg::*;
 #(
-    parameter  int NUM_ERR_SRC = 2,
+    parameter  int NUM_ERR_SRC = 3,
     parameter  int LOG_DEPTH = 4,
     parameter  int CNT_W = 3,
     localparam int LEVEL_W = $clog2(LOG_DEPTH + 1),
@@ -58,7 +58,8 @@ module bd_err_log_formal
 
   always_comb if (!started_q) assume (!rst_n);
 
-  // expected log traffic: the lowest reporting source is logged while there is room
+  // expected log traffic: the lowest SOURCE field, then the lowest input, is logged while
+  // there is room
   logic any_report;
   err_rec_t first_rec;
   logic taken;
@@ -73,7 +74,7 @@ module bd_err_log_formal
     class_reports = '0;
     for (int s = 0; s < NUM_ERR_SRC; s++) begin
       if (err_valid[s]) begin
-        if (!any_report) first_rec = err_rec[s];
+        if (!any_report || err_rec[s].source < first_rec.source) first_rec = err_rec[s];
         any_report = 1'b1;
         reports = reports + 1'b1;
         class_reports[syndrome_class(err_rec[s].syndrome)] += SRC_W'(1);

@@ -1,9 +1,13 @@
 bind bd_err_log bd_err_log_chk #(
+    .NUM_ERR_SRC(NUM_ERR_SRC),
     .LOG_DEPTH(LOG_DEPTH),
     .CNT_W(CNT_W)
 ) u_chk (
     .clk(clk),
     .rst_n(rst_n),
+    .err_valid(err_valid),
+    .err_rec(err_rec),
+    .pick(pick),
     .push(push),
     .do_pop(do_pop),
     .full(full),

@@ -32,6 +32,7 @@ module bd_err_log
   logic [NUM_ERR_CLASSES-1:0][SRC_W-1:0] class_reports;
   logic [NUM_ERR_CLASSES-1:0] class_seen;
   logic [SRC_W-1:0] reports;
+  logic [NUM_ERR_SRC-1:0] pick;
   logic pick_valid;
   err_rec_t pick_rec;
   logic full;
@@ -56,17 +57,30 @@ module bd_err_log
     for (int c = 0; c < NUM_ERR_CLASSES; c++) class_seen[c] = (class_reports[c] != '0);
   end
 
-  // lowest source wins the log slot
+  // The lowest SOURCE field wins the log slot, then the lowest input. The
+  // inputs are not in SOURCE order, and one input can carry several sources.
   always_comb begin
-    pick_valid = 1'b0;
-    pick_rec   = '0;
-    for (int s = NUM_ERR_SRC - 1; s >= 0; s--) begin
-      if (err_valid[s]) begin
-        pick_valid = 1'b1;
-        pick_rec   = err_rec[s];
+    for (int s = 0; s < NUM_ERR_SRC; s++) begin
+      pick[s] = err_valid[s];
+      for (int o = 0; o < NUM_ERR_SRC; o++) begin
+        if (err_valid[o] && ranks_before(err_rec[o].source, o, err_rec[s].source, s))
+          pick[s] = 1'b0;
       end
     end
   end
+
+  function automatic logic ranks_before(input err_src_e a_source, input int a_input,
+                                        input err_src_e b_source, input int b_input);
+    if (a_source != b_source) ranks_before = a_source < b_source;
+    else ranks_before = a_input < b_input;
+  endfunction
+
+  always_comb begin
+    pick_rec = '0;
+    for (int s = 0; s < NUM_ERR_SRC; s++) pick_rec |= err_rec[s] & {ERR_REC_W{pick[s]}};
+  end
+
+  assign pick_valid = |err_valid;
 
   assign full   = (level == LEVEL_W'(LOG_DEPTH));
   assign do_pop = pop && head_valid;

@@ -1,12 +1,16 @@
 module bd_err_log_chk
   import bd_pkg::*;
 #(
+    parameter int NUM_ERR_SRC = 8,
     parameter int LOG_DEPTH = 16,
     parameter int CNT_W = 16,
     localparam int LEVEL_W = $clog2(LOG_DEPTH + 1)
 ) (
     input logic clk,
     input logic rst_n,
+    input logic [NUM_ERR_SRC-1:0] err_valid,
+    input err_rec_t [NUM_ERR_SRC-1:0] err_rec,
+    input logic [NUM_ERR_SRC-1:0] pick,
     input logic push,
     input logic do_pop,
     input logic full,
@@ -20,6 +24,20 @@ module bd_err_log_chk
     input logic [NUM_ERR_CLASSES-1:0] irq_enable,
     input logic irq
 );
+
+  // one report wins, and none of the cycle has a lower source
+  a_pick_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      pick
+  ) && ((pick != '0) == (err_valid != '0)));
+
+  for (genvar s = 0; s < NUM_ERR_SRC; s++) begin : g_pick
+    for (genvar o = 0; o < NUM_ERR_SRC; o++) begin : g_other
+      a_pick_lowest :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          pick[s] && err_valid[o] |-> err_rec[o].source >= err_rec[s].source);
+    end
+  end
 
   a_level_range :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(level) <= LOG_DEPTH);

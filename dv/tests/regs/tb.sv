@@ -196,13 +196,15 @@ module tb;
         model_overflow = 0;
       if (model_log_en) model_overflow = saturate(model_overflow + reports - int'(pushed));
       if (pop) void'(model_log.pop_front());
+      // the record of the lowest SOURCE field, of the lowest input among equals
       if (pushed) begin
+        int best;
+        best = -1;
         for (int s = 0; s < NUM_ERR_SRC; s++) begin
-          if (err_valid[s]) begin
-            model_log.push_back(err_rec[s]);
-            break;
-          end
+          if (err_valid[s] && (best < 0 || int'(err_rec[s].source) < int'(err_rec[best].source)))
+            best = s;
         end
+        model_log.push_back(err_rec[best]);
       end
 
       // interrupt status, a report wins over a clear
@@ -402,8 +404,17 @@ module tb;
   logic stim_on;
   syndrome_e stim_fixed;
 
+  logic pair_on;
+  logic [NUM_ERR_SRC-1:1] pair_valid;
+  err_rec_t [NUM_ERR_SRC-1:1] pair_rec;
+
   always @(negedge clk) begin
     for (int s = 1; s < NUM_ERR_SRC; s++) begin
+      if (pair_on) begin
+        stim_valid[s] <= pair_valid[s];
+        stim_rec[s] <= pair_rec[s];
+        continue;
+      end
       stim_valid[s] <= stim_on && ($urandom_range(99) < stim_percent);
       stim_rec[s].syndrome <= (stim_fixed != SYN_NONE) ? stim_fixed : syndrome_e'($urandom_range(
           1, 21
@@ -415,6 +426,40 @@ module tb;
       stim_rec[s].addr <= line_addr_t'({$urandom(), $urandom()});
     end
   end
+
+  // two reports in one cycle into an empty log, the lower SOURCE on the higher input
+  task automatic same_cycle_pair(input int low_input, input err_src_e low_input_source,
+                                 input syndrome_e low_input_syndrome, input int high_input,
+                                 input err_src_e high_input_source,
+                                 input syndrome_e high_input_syndrome);
+    int rdata;
+    err_src_e want;
+    pair_valid = '0;
+    pair_rec = '0;
+    pair_valid[low_input] = 1'b1;
+    pair_rec[low_input].syndrome = low_input_syndrome;
+    pair_rec[low_input].source = low_input_source;
+    pair_rec[low_input].addr = line_addr_t'(40'h11_2233_4455);
+    pair_valid[high_input] = 1'b1;
+    pair_rec[high_input].syndrome = high_input_syndrome;
+    pair_rec[high_input].source = high_input_source;
+    pair_rec[high_input].addr = line_addr_t'(40'h66_7788_99aa);
+    want = (high_input_source < low_input_source) ? high_input_source : low_input_source;
+    @(posedge clk);
+    pair_on = 1'b1;
+    @(posedge clk);
+    pair_on = 1'b0;
+    repeat (2) @(negedge clk);
+    apb_read(hv("LOG_STATUS_OFFSET"), rdata);
+    expect_equal("one record of the pair", field_get("LOG_STATUS_LEVEL", rdata), 1);
+    apb_read(hv("LOG_DATA0_OFFSET"), rdata);
+    expect_equal($sformatf("source kept of %0d and %0d", low_input_source, high_input_source),
+                 field_get("LOG_DATA0_SOURCE", rdata), int'(want));
+    apb_check(hv("LOG_DATA0_OFFSET"));
+    apb_check(hv("LOG_DATA1_OFFSET"));
+    apb_check(hv("LOG_STATUS_OFFSET"));
+    apb_write(hv("LOG_POP_OFFSET"), field_put("LOG_POP_POP", 1));
+  endtask
 
   task automatic drain_log();
     int level;
@@ -447,6 +492,9 @@ module tb;
     stim_fixed = SYN_NONE;
     stim_valid = '0;
     stim_rec = '0;
+    pair_on = 1'b0;
+    pair_valid = '0;
+    pair_rec = '0;
     psel = 1'b0;
     penable = 1'b0;
     pwrite = 1'b0;
@@ -579,6 +627,19 @@ module tb;
     expect_equal("one inject pulse", cycles, 1);
     apb_read(hv("ECC_INJECT_OFFSET"), rdata);
     expect_equal("inject arm reads zero", rdata, field_put("ECC_INJECT_FLIP", 3));
+
+    // a fabric report against each other unit's on a lower input, and WBB against FWD
+    drain_log();
+    same_cycle_pair(1, ERR_SRC_CORE, SYN_REQ_OPCODE, 3, ERR_SRC_FABRIC, SYN_BAD_TYPE);
+    same_cycle_pair(1, ERR_SRC_TRACKER, SYN_GRANTACK_NONE, 2, ERR_SRC_FABRIC, SYN_BAD_TYPE);
+    same_cycle_pair(2, ERR_SRC_RAC, SYN_NO_ENTRY, 3, ERR_SRC_FABRIC, SYN_BAD_TYPE);
+    same_cycle_pair(1, ERR_SRC_FWD, SYN_SEQ_WINDOW, 3, ERR_SRC_FABRIC, SYN_BAD_TYPE);
+    same_cycle_pair(2, ERR_SRC_WBB, SYN_NO_ENTRY, 3, ERR_SRC_FABRIC, SYN_BAD_TYPE);
+    same_cycle_pair(1, ERR_SRC_WBB, SYN_NO_ENTRY, 2, ERR_SRC_FWD, SYN_SEQ_WINDOW);
+    same_cycle_pair(1, ERR_SRC_FABRIC, SYN_CRC, 2, ERR_SRC_FABRIC, SYN_BAD_TYPE);
+    apb_write(hv("CNT_CLEAR_OFFSET"), field_put("CNT_CLEAR_CLASS", 8'hff) | field_put(
+              "CNT_CLEAR_OVERFLOW", 1));
+    apb_write(hv("IRQ_STATUS_OFFSET"), field_put("IRQ_STATUS_CLASS", 8'hff));
 
     // random traffic against the model
     apb_write(hv("IRQ_ENABLE_OFFSET"), field_put("IRQ_ENABLE_CLASS", 8'ha5));

@@ -25,6 +25,9 @@ module bd_fab_out
 
   localparam int NUM_RSP_SRC = 3;
   localparam int NUM_DAT_SRC = 2;
+  localparam logic [1:0] RSP_SRC_RAC = 2'd0;
+  localparam logic [1:0] RSP_SRC_FWD = 2'd1;
+  localparam logic [1:0] RSP_SRC_CTL = 2'd2;
 
   node_t own_node;
 
@@ -89,25 +92,37 @@ module bd_fab_out
   // rsp vnet: rac, forward handler, reset control
   logic [NUM_RSP_SRC-1:0] rsp_cand;
   logic fwd_dat_empty;
+  logic ctl_inside_q;
   logic [NUM_RSP_SRC-1:0] rsp_gnt;
   logic [1:0] rsp_gnt_idx;
   logic rsp_gnt_valid;
   logic rsp_in_ready;
   fab_hdr_t rsp_hdr;
   fab_msg_t rsp_msg;
+  logic rsp_push;
+  logic rsp_head_valid;
+  logic [1:0] rsp_head_src;
+  fab_msg_t rsp_head_msg;
+  logic rsp_fire;
 
   // A forward's answer to the home waits until the forward handler's DAT messages have left
   // the port, so a cache reset can never drop the data after the home has its answer. Only
   // the handler's own messages are waited for, because write-backs can keep the buffer busy.
-  assign rsp_cand = {ctl_rsp.valid, fwd_rsp.valid && fwd_dat_empty, rac_rsp.valid};
-  assign rac_rsp.ready = rsp_gnt[0] && rsp_in_ready;
-  assign fwd_rsp.ready = rsp_gnt[1] && rsp_in_ready;
-  assign ctl_rsp.ready = rsp_gnt[2] && rsp_in_ready;
+  assign rsp_cand = {
+    ctl_rsp.valid && !ctl_inside_q, fwd_rsp.valid && fwd_dat_empty, rac_rsp.valid
+  };
+  assign rac_rsp.ready = rsp_gnt[RSP_SRC_RAC] && rsp_in_ready;
+  assign fwd_rsp.ready = rsp_gnt[RSP_SRC_FWD] && rsp_in_ready;
+
+  // The ClusterReset is taken from the reset control only when it leaves the
+  // port, because the controller times the ack from then. It is passed over
+  // while its copy waits in the queue.
+  assign ctl_rsp.ready = rsp_fire && (rsp_head_src == RSP_SRC_CTL);
 
   always_comb begin
     case (rsp_gnt_idx)
-      2'd1: rsp_hdr = fwd_rsp.hdr;
-      2'd2: rsp_hdr = ctl_rsp.hdr;
+      RSP_SRC_FWD: rsp_hdr = fwd_rsp.hdr;
+      RSP_SRC_CTL: rsp_hdr = ctl_rsp.hdr;
       default: rsp_hdr = rac_rsp.hdr;
     endcase
   end
@@ -126,23 +141,35 @@ module bd_fab_out
       .gnt_valid(rsp_gnt_valid)
   );
 
+  // each entry is marked with its source
   bd_fifo #(
-      .WIDTH(FAB_MSG_W),
+      .WIDTH(FAB_MSG_W + 2),
       .DEPTH(2)
   ) u_rsp_buf (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(rsp_gnt_valid),
       .in_ready(rsp_in_ready),
-      .in_data(rsp_msg),
-      .out_valid(fab_rsp_out_valid),
+      .in_data({rsp_gnt_idx, rsp_msg}),
+      .out_valid(rsp_head_valid),
       .out_ready(fab_rsp_out_ready),
-      .out_data(fab_rsp_out_msg),
+      .out_data({rsp_head_src, rsp_head_msg}),
       // verilator lint_off PINCONNECTEMPTY
       // the fill level is not needed, in_ready says enough
       .count()
       // verilator lint_on PINCONNECTEMPTY
   );
+
+  assign fab_rsp_out_valid = rsp_head_valid;
+  assign fab_rsp_out_msg = rsp_head_msg;
+  assign rsp_push = rsp_gnt_valid && rsp_in_ready;
+  assign rsp_fire = rsp_head_valid && fab_rsp_out_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) ctl_inside_q <= 1'b0;
+    else if (rsp_push && rsp_gnt_idx == RSP_SRC_CTL) ctl_inside_q <= 1'b1;
+    else if (ctl_rsp.ready) ctl_inside_q <= 1'b0;
+  end
 
   // dat vnet: forward handler, write-back buffer
   logic [NUM_DAT_SRC-1:0] dat_cand;

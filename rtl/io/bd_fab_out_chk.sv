@@ -16,7 +16,9 @@ module bd_fab_out_chk
     input logic [2:0] rsp_cand,
     input logic [2:0] rsp_gnt,
     input logic [1:0] dat_cand,
-    input logic [1:0] dat_gnt
+    input logic [1:0] dat_gnt,
+    input logic ctl_ready,
+    input logic ctl_inside
 );
 
   // port handshakes
@@ -80,6 +82,13 @@ module bd_fab_out_chk
       dat_gnt
   ) && ((dat_gnt & ~dat_cand) == '0));
 
+  // the ClusterReset is taken once, at its transfer on the port
+  a_ctl_taken_at_port :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_ready |->
+      fab_rsp_out_valid && fab_rsp_out_ready && fab_rsp_out_msg.hdr.msg_type == MSG_CLRESET);
+  a_ctl_queued_once :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_inside |-> !rsp_gnt[2]);
+
 endmodule
 
 bind bd_fab_out bd_fab_out_chk u_fab_out_chk (
@@ -98,5 +107,7 @@ bind bd_fab_out bd_fab_out_chk u_fab_out_chk (
     .rsp_cand(rsp_cand),
     .rsp_gnt(rsp_gnt),
     .dat_cand(dat_cand),
-    .dat_gnt(dat_gnt)
+    .dat_gnt(dat_gnt),
+    .ctl_ready(ctl_rsp.ready),
+    .ctl_inside(ctl_inside_q)
 );

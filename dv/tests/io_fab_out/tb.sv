@@ -152,6 +152,7 @@ module tb;
   logic generate_on;
   logic req_next_due = 1'b0;
   int req_direct = 0;
+  int ctl_passed;
 
   task automatic new_message(input int src);
     fab_hdr_t hdr;
@@ -226,6 +227,15 @@ module tb;
     req_next_due = took[0] && req_inside == 0;
     if (req_next_due) req_direct++;
 
+    // the ClusterReset is taken only in the cycle it leaves the port
+    rmsg = fab_msg_t'(rsp_msg);
+    if (took[3] && !(out_valid[1] && out_ready[1] && rmsg.hdr.seq[15:13] == 3'd3))
+      fail("ClusterReset taken before it left the port");
+    if (src_valid[3] && !took[3] && out_valid[1] && out_ready[1]) begin
+      ctl_passed++;
+      if (ctl_passed > 4) fail($sformatf("ClusterReset waited behind %0d messages", ctl_passed));
+    end
+
     // A forward's answer to the home enters only while no DAT message of the forward handler
     // is inside, and leaves only after every such message taken before it.
     if (took[2]) begin
@@ -238,7 +248,9 @@ module tb;
     // fairness: a waiting source sees at most the other sources of its vnet go first
     for (int s = 0; s < NUM_SRC; s++) begin
       // the forward answer may be held while forward DAT is inside, and counts from the drain
-      if (s == 2 && src_valid[s] && !src_ready[s] && fwd_dat_inside != 0) begin
+      if (s == 3) begin
+        continue;
+      end else if (s == 2 && src_valid[s] && !src_ready[s] && fwd_dat_inside != 0) begin
         if (took[1] || took[3]) fwd_held++;
         wait_count[s] = 0;
       end else if (src_valid[s] && !src_ready[s]) begin
@@ -259,6 +271,7 @@ module tb;
         expect_q[s].push_back(m);
         sent[s]++;
         wait_count[s] = 0;
+        if (s == 3) ctl_passed = 0;
       end
     end
 
@@ -303,6 +316,7 @@ module tb;
     fwd_dat_taken = 0;
     fwd_dat_left  = 0;
     req_next_due  = 1'b0;
+    ctl_passed    = 0;
     repeat (cycles) @(posedge clk);
     #1;
     rst_n = 1'b1;

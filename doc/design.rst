@@ -686,11 +686,11 @@ of r can be decided as soon as the fill is loaded, and its request is sent
 once the previous request is finished (see `Requests`_). At no load the
 Unblock leaves before the next miss of the same entry reaches P2.
 
-From the cycle its fill is loaded until the cycle its Unblock is taken by the
-fabric out, entry r holds back every REQ and DAT message about its line at
-the fabric out. The fabric out gives the RAC the line of its REQ port register
-and that of the head of its DAT queue (``bd_line_hold_if``), and the RAC
-compares both with the kept line of every entry in that span, and answers
+From the cycle after its fill is loaded until the cycle its Unblock is taken
+by the fabric out, entry r holds back every REQ and DAT message about its line
+at the fabric out. The fabric out gives the RAC the line of its REQ port
+register and that of the head of its DAT queue (``bd_line_hold_if``), and the
+RAC compares both with the kept line of every entry in that span, and answers
 ``req_hold`` and ``dat_hold`` in the same cycle. From the next cycle the
 fabric out covers the Unblock itself (see `Fabric ports`_).
 

@@ -7,6 +7,7 @@ rtl/if/bd_err_if.sv
 rtl/if/bd_evt_if.sv
 rtl/if/bd_fab_rx_if.sv
 rtl/if/bd_fab_tx_if.sv
+rtl/if/bd_line_hold_if.sv
 rtl/if/bd_fwd_data_if.sv
 rtl/if/bd_init_if.sv
 rtl/if/bd_lookup_if.sv

@@ -150,6 +150,7 @@ module bd_l2
   bd_fab_tx_if ctl_rsp ();
   bd_fab_tx_if fwd_dat ();
   bd_fab_tx_if wbb_dat ();
+  bd_line_hold_if line_hold ();
   bd_fab_rx_if to_fwd ();
   bd_fab_rx_if to_rac_rsp ();
   bd_fab_rx_if to_rac_dat ();
@@ -281,6 +282,7 @@ module bd_l2
       .fill(fill_pass),
       .req_out(rac_req),
       .rsp_out(rac_rsp),
+      .line_hold(line_hold),
       .rsp_in(to_rac_rsp),
       .dat_port(rac_dat_port),
       .dat_in(to_rac_dat),
@@ -357,6 +359,7 @@ module bd_l2
       .ctl_rsp(ctl_rsp),
       .fwd_dat(fwd_dat),
       .wbb_dat(wbb_dat),
+      .hold(line_hold),
       .fab_req_out_valid(fab_req_out_valid_unit),
       .fab_req_out_ready(fab_req_out_ready_unit),
       .fab_req_out_msg(fab_req_out_msg),

@@ -11,6 +11,7 @@ module bd_fab_out
     bd_fab_tx_if.dst ctl_rsp,
     bd_fab_tx_if.dst fwd_dat,
     bd_fab_tx_if.dst wbb_dat,
+    bd_line_hold_if.port hold,
 
     output logic fab_req_out_valid,
     input logic fab_req_out_ready,
@@ -41,18 +42,27 @@ module bd_fab_out
     stamp_msg.crc = crc_hdr(stamped);
   endfunction
 
+  // an Unblock of the line waits in the rsp queue
+  logic req_unblock_due;
+  logic dat_unblock_due;
+
   // req vnet, one source, through a port register
   logic req_port_free;
+  logic req_line_wait;
   logic req_direct;
   logic req_buf_valid;
   logic req_buf_in_ready;
   logic [FAB_MSG_W-1:0] req_buf_msg;
   logic req_valid_q;
-  logic [FAB_MSG_W-1:0] req_msg_q;
+  fab_msg_t req_msg_q;
   fab_msg_t req_msg;
 
   assign req_msg = stamp_msg(rac_req.hdr, own_node);
-  assign req_port_free = !req_valid_q || fab_req_out_ready;
+
+  // a message about a line whose Unblock has not left stays off the port
+  assign hold.req_addr = req_msg_q.hdr.addr;
+  assign req_line_wait = hold.req_hold || req_unblock_due;
+  assign req_port_free = !req_valid_q || (fab_req_out_ready && !req_line_wait);
 
   // An offer goes straight into the port register, CRC and all, when nothing
   // waits ahead of it. That saves a cycle on every miss.
@@ -86,7 +96,7 @@ module bd_fab_out
     if (req_port_free) req_msg_q <= req_buf_valid ? req_buf_msg : req_msg;
   end
 
-  assign fab_req_out_valid = req_valid_q;
+  assign fab_req_out_valid = req_valid_q && !req_line_wait;
   assign fab_req_out_msg   = req_msg_q;
 
   // rsp vnet: rac, forward handler, reset control
@@ -104,6 +114,11 @@ module bd_fab_out
   logic [1:0] rsp_head_src;
   fab_msg_t rsp_head_msg;
   logic rsp_fire;
+  logic [1:0] rsp_count;
+  logic rsp_last_unblock_q;
+  line_addr_t rsp_last_addr_q;
+  logic unblock_head;
+  logic unblock_second;
 
   // A forward's answer to the home waits until the forward handler's DAT messages have left
   // the port, so a cache reset can never drop the data after the home has its answer. Only
@@ -154,10 +169,7 @@ module bd_fab_out
       .out_valid(rsp_head_valid),
       .out_ready(fab_rsp_out_ready),
       .out_data({rsp_head_src, rsp_head_msg}),
-      // verilator lint_off PINCONNECTEMPTY
-      // the fill level is not needed, in_ready says enough
-      .count()
-      // verilator lint_on PINCONNECTEMPTY
+      .count(rsp_count)
   );
 
   assign fab_rsp_out_valid = rsp_head_valid;
@@ -171,6 +183,25 @@ module bd_fab_out
     else if (ctl_rsp.ready) ctl_inside_q <= 1'b0;
   end
 
+  // Unblocks in the queue: the head, and with two entries the one taken last
+  always_ff @(posedge clk) begin
+    if (!rst_n) rsp_last_unblock_q <= 1'b0;
+    else if (rsp_push) rsp_last_unblock_q <= (rsp_gnt_idx == RSP_SRC_RAC);
+  end
+
+  always_ff @(posedge clk) begin
+    if (rsp_push) rsp_last_addr_q <= rsp_hdr.addr;
+  end
+
+  assign unblock_head = rsp_head_valid && (rsp_head_src == RSP_SRC_RAC);
+  assign unblock_second = (rsp_count == 2'd2) && rsp_last_unblock_q;
+  assign req_unblock_due = line_due(req_msg_q.hdr.addr);
+
+  function automatic logic line_due(input line_addr_t addr);
+    line_due = (unblock_head && rsp_head_msg.hdr.addr == addr) ||
+        (unblock_second && rsp_last_addr_q == addr);
+  endfunction
+
   // dat vnet: forward handler, write-back buffer
   logic [NUM_DAT_SRC-1:0] dat_cand;
   logic [NUM_DAT_SRC-1:0] dat_gnt;
@@ -182,6 +213,9 @@ module bd_fab_out
   logic dat_poison;
   fab_dat_t dat_msg;
   logic [FAB_DAT_W:0] dat_buf_out;
+  logic dat_head_valid;
+  fab_dat_t dat_head_msg;
+  logic dat_line_wait;
   logic dat_out_fwd;
   logic fwd_dat_push;
   logic fwd_dat_pop;
@@ -225,8 +259,8 @@ module bd_fab_out
       .in_valid(dat_gnt_valid),
       .in_ready(dat_in_ready),
       .in_data({!dat_gnt_idx, dat_msg}),
-      .out_valid(fab_dat_out_valid),
-      .out_ready(fab_dat_out_ready),
+      .out_valid(dat_head_valid),
+      .out_ready(fab_dat_out_ready && !dat_line_wait),
       .out_data(dat_buf_out),
       // verilator lint_off PINCONNECTEMPTY
       // the fill level is not needed, in_ready says enough
@@ -234,7 +268,12 @@ module bd_fab_out
       // verilator lint_on PINCONNECTEMPTY
   );
 
-  assign {dat_out_fwd, fab_dat_out_msg} = dat_buf_out;
+  assign {dat_out_fwd, dat_head_msg} = dat_buf_out;
+  assign hold.dat_addr = dat_head_msg.hdr.addr;
+  assign dat_unblock_due = line_due(dat_head_msg.hdr.addr);
+  assign dat_line_wait = hold.dat_hold || dat_unblock_due;
+  assign fab_dat_out_valid = dat_head_valid && !dat_line_wait;
+  assign fab_dat_out_msg = dat_head_msg;
 
   // forward handler messages in the buffer
   assign fwd_dat_push = fwd_dat.valid && fwd_dat.ready;

@@ -18,8 +18,17 @@ module bd_fab_out_chk
     input logic [1:0] dat_cand,
     input logic [1:0] dat_gnt,
     input logic ctl_ready,
-    input logic ctl_inside
+    input logic ctl_inside,
+    input logic req_hold,
+    input logic dat_hold,
+    input logic unblock_second,
+    input line_addr_t unblock_second_addr
 );
+
+  function automatic logic unblock_of(input fab_msg_t rsp_msg, input line_addr_t addr);
+    unblock_of = rsp_msg.hdr.msg_type == MSG_UNBLOCK && rsp_msg.hdr.addr == addr;
+  endfunction
+
 
   // port handshakes
   a_req_hold :
@@ -89,6 +98,16 @@ module bd_fab_out_chk
   a_ctl_queued_once :
   assert property (@(posedge clk) disable iff (!rst_n) ctl_inside |-> !rsp_gnt[2]);
 
+  // nothing about a line leaves ahead of its Unblock
+  a_req_after_unblock :
+  assert property (@(posedge clk) disable iff (!rst_n) fab_req_out_valid |-> !req_hold &&
+      !(fab_rsp_out_valid && unblock_of(fab_rsp_out_msg, fab_req_out_msg.hdr.addr)) &&
+      !(unblock_second && unblock_second_addr == fab_req_out_msg.hdr.addr));
+  a_dat_after_unblock :
+  assert property (@(posedge clk) disable iff (!rst_n) fab_dat_out_valid |-> !dat_hold &&
+      !(fab_rsp_out_valid && unblock_of(fab_rsp_out_msg, fab_dat_out_msg.hdr.addr)) &&
+      !(unblock_second && unblock_second_addr == fab_dat_out_msg.hdr.addr));
+
 endmodule
 
 bind bd_fab_out bd_fab_out_chk u_fab_out_chk (
@@ -109,5 +128,9 @@ bind bd_fab_out bd_fab_out_chk u_fab_out_chk (
     .dat_cand(dat_cand),
     .dat_gnt(dat_gnt),
     .ctl_ready(ctl_rsp.ready),
-    .ctl_inside(ctl_inside_q)
+    .ctl_inside(ctl_inside_q),
+    .req_hold(hold.req_hold),
+    .dat_hold(hold.dat_hold),
+    .unblock_second(unblock_second),
+    .unblock_second_addr(rsp_last_addr_q)
 );

@@ -8,6 +8,7 @@ module bd_rac_fill
     bd_evt_if.listen evt[NUM_BANKS],
     bd_pass_if.src fill[NUM_BANKS],
     bd_fab_tx_if.src rsp_out,
+    bd_line_hold_if.rac hold,
     bd_rsp_if.writer rsp,
     bd_wake_if.rac wake,
     bd_rac_state_if.view state,
@@ -504,6 +505,23 @@ module bd_rac_fill
   assign rsp_out.data = '0;
   assign rsp_out.poison = 1'b0;
   assign unblock_fire = rsp_out.valid && rsp_out.ready;
+
+  // From the fill until the fabric out takes the Unblock, no REQ or DAT message
+  // about the line may leave. The fabric out covers the Unblock after that.
+  logic [NUM_RAC-1:0] unblock_due;
+  logic [NUM_RAC-1:0] req_line_hit;
+  logic [NUM_RAC-1:0] dat_line_hit;
+
+  always_comb begin
+    for (int r = 0; r < NUM_RAC; r++) begin
+      unblock_due[r]  = fin_wait_q[r] || unblock_q[r];
+      req_line_hit[r] = fin_addr_q[r] == hold.req_addr;
+      dat_line_hit[r] = fin_addr_q[r] == hold.dat_addr;
+    end
+  end
+
+  assign hold.req_hold = (unblock_due & req_line_hit) != '0;
+  assign hold.dat_hold = (unblock_due & dat_line_hit) != '0;
 
   // the owner's line is written by the direct path or by stage B, never both at once
   logic load;

@@ -20,6 +20,7 @@ module tb;
 
   bd_cfg_if cfg ();
   bd_fab_tx_if src_if[NUM_SRC] ();
+  bd_line_hold_if hold ();
 
   logic [NUM_SRC-1:0] src_valid;
   logic [NUM_SRC-1:0] src_ready;
@@ -51,6 +52,7 @@ module tb;
       .ctl_rsp(src_if[3]),
       .fwd_dat(src_if[4]),
       .wbb_dat(src_if[5]),
+      .hold(hold),
       .fab_req_out_valid(out_valid[0]),
       .fab_req_out_ready(out_ready[0]),
       .fab_req_out_msg(req_msg),
@@ -152,15 +154,48 @@ module tb;
   logic generate_on;
   logic req_next_due = 1'b0;
   int req_direct = 0;
+
+  // A few lines shared by requests, DAT messages and Unblocks. The RAC model
+  // covers a line from a few cycles before its Unblock is offered until the
+  // cycle it is taken, and plans one only while nothing else about the line is
+  // offered or inside, as the fills guarantee.
+  localparam int POOL = 4;
+  localparam int POOL_PERCENT = 30;
+  line_addr_t pool_addr[POOL];
+  int line_msgs[POOL];
+  int ub_pending[POOL];
+  int plan_line = -1;
+  int plan_wait;
+  int offered_line = -1;
+  int met_in_rac;
+  int met_inside;
   int ctl_passed;
 
-  task automatic new_message(input int src);
+  function automatic int pool_index(input line_addr_t addr);
+    for (int i = 0; i < POOL; i++) if (pool_addr[i] == addr) return i;
+    return -1;
+  endfunction
+
+  function automatic logic rac_covers(input line_addr_t addr);
+    int i;
+    i = pool_index(addr);
+    return i >= 0 && (plan_line == i || offered_line == i);
+  endfunction
+
+  task automatic new_message(input int src, input int line = -1);
     fab_hdr_t hdr;
     hdr = '0;
     hdr.msg_type = pick_type(src);
     hdr.src = node_t'($urandom());
     hdr.dst = HOME_NODE;
     hdr.addr = 40'({$urandom(), $urandom()});
+    if ((src == 0 || src >= 4) && $urandom_range(99) < POOL_PERCENT)
+      line = $urandom_range(POOL - 1);
+    if (line >= 0) begin
+      hdr.addr = pool_addr[line];
+      if (src != 1) line_msgs[line]++;
+    end
+    if (src == 1) offered_line = line;
     hdr.tag = req_tag_t'($urandom());
     hdr.seq = {3'(src), 13'(seq_count[src])};
     hdr.dst_epoch = epoch_t'($urandom());
@@ -185,6 +220,17 @@ module tb;
       fail($sformatf("port %0d: message from source %0d not sent", port, src));
     exp = expect_q[src].pop_front();
     exp_hdr = exp.hdr;
+    if (pool_index(hdr.addr) >= 0) begin
+      int line;
+      line = pool_index(hdr.addr);
+      if (port == 1) begin
+        ub_pending[line]--;
+      end else begin
+        if (ub_pending[line] != 0)
+          fail($sformatf("port %0d: message about line %0d left ahead of its Unblock", port, line));
+        line_msgs[line]--;
+      end
+    end
     exp_hdr.src = {1'b0, OWN_CLUSTER};
     if (hdr !== exp_hdr)
       fail($sformatf("port %0d src %0d header %h, expected %h", port, src, hdr, exp_hdr));
@@ -221,10 +267,12 @@ module tb;
     took = src_valid & src_ready;
     fwd_dat_inside = expect_q[4].size();
 
-    // a request that finds nothing ahead of it is on the port in the next cycle
+    // a request that finds nothing ahead of it is on the port in the next cycle,
+    // unless an Unblock of its line is still to leave
     if (req_next_due && !out_valid[0]) fail("request not on the port a cycle after its offer");
-    req_inside   = expect_q[0].size() - int'(out_valid[0] && out_ready[0]);
-    req_next_due = took[0] && req_inside == 0;
+    req_inside = expect_q[0].size() - int'(out_valid[0] && out_ready[0]);
+    req_next_due = took[0] && req_inside == 0 &&
+        !(pool_index(src_hdr[0].addr) >= 0 && ub_pending[pool_index(src_hdr[0].addr)] != 0);
     if (req_next_due) req_direct++;
 
     // the ClusterReset is taken only in the cycle it leaves the port
@@ -235,6 +283,15 @@ module tb;
       ctl_passed++;
       if (ctl_passed > 4) fail($sformatf("ClusterReset waited behind %0d messages", ctl_passed));
     end
+
+    // messages about a line whose Unblock is still to leave
+    for (int i = 0; i < POOL; i++) begin
+      if (ub_pending[i] != 0 && line_msgs[i] != 0) begin
+        if (plan_line == i || offered_line == i) met_in_rac++;
+        else met_inside++;
+      end
+    end
+    if (took[1]) offered_line = -1;
 
     // A forward's answer to the home enters only while no DAT message of the forward handler
     // is inside, and leaves only after every such message taken before it.
@@ -300,9 +357,35 @@ module tb;
     #1;
     for (int s = 0; s < NUM_SRC; s++) begin
       if (took[s]) src_valid[s] = 1'b0;
-      if (!src_valid[s] && generate_on && rst_n && $urandom_range(0, 3) != 0) new_message(s);
+      if (s == 1) next_unblock();
+      else if (!src_valid[s] && generate_on && rst_n && $urandom_range(0, 3) != 0) new_message(s);
     end
     for (int p = 0; p < NUM_VNET_PORTS; p++) out_ready[p] = pick_ready(p);
+    hold.req_hold = rac_covers(hold.req_addr);
+    hold.dat_hold = rac_covers(hold.dat_addr);
+  endtask
+
+  // Unblocks: a planned one for a pool line once its wait is over, else a random line
+  task automatic next_unblock();
+    if (src_valid[1] || !generate_on || !rst_n) return;
+    if (plan_line >= 0) begin
+      if (plan_wait > 0) begin
+        plan_wait--;
+      end else begin
+        new_message(1, plan_line);
+        plan_line = -1;
+      end
+    end else if ($urandom_range(0, 1) == 0) begin
+      int line;
+      line = $urandom_range(POOL - 1);
+      if (line_msgs[line] == 0) begin
+        plan_line = line;
+        plan_wait = $urandom_range(0, 6);
+        ub_pending[line]++;
+      end
+    end else if ($urandom_range(0, 3) != 0) begin
+      new_message(1);
+    end
   endtask
 
   task automatic do_reset(input int cycles);
@@ -316,7 +399,15 @@ module tb;
     fwd_dat_taken = 0;
     fwd_dat_left  = 0;
     req_next_due  = 1'b0;
-    ctl_passed    = 0;
+    for (int i = 0; i < POOL; i++) begin
+      line_msgs[i]  = 0;
+      ub_pending[i] = 0;
+    end
+    plan_line = -1;
+    offered_line = -1;
+    ctl_passed = 0;
+    hold.req_hold = 1'b0;
+    hold.dat_hold = 1'b0;
     repeat (cycles) @(posedge clk);
     #1;
     rst_n = 1'b1;
@@ -324,6 +415,9 @@ module tb;
 
   initial begin
     crc_self_test();
+    for (int i = 0; i < POOL; i++) pool_addr[i] = line_addr_t'({$urandom(), $urandom()});
+    met_in_rac = 0;
+    met_inside = 0;
     received = 0;
     max_wait = 0;
     fwd_held = 0;
@@ -362,8 +456,12 @@ module tb;
     if (max_wait != 2) fail($sformatf("three-way contention never seen (max wait %0d)", max_wait));
     if (fwd_held == 0) fail("forward answer never held behind DAT");
     if (req_direct == 0) fail("no request went straight to the port register");
-    finish("io_fab_out", $sformatf("%0d messages checked, longest wait %0d, forward answer held %0d",
-                                   received, max_wait, fwd_held));
+    if (met_in_rac < 100 || met_inside < 100)
+      fail($sformatf("too few messages met a due Unblock (%0d in the RAC, %0d inside)", met_in_rac,
+                     met_inside));
+    finish("io_fab_out", $sformatf(
+           "%0d messages checked, longest wait %0d, forward answer held %0d, due Unblock met %0d and %0d",
+           received, max_wait, fwd_held, met_in_rac, met_inside));
   end
 
 endmodule

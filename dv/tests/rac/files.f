@@ -6,6 +6,7 @@ rtl/if/bd_err_if.sv
 rtl/if/bd_evt_if.sv
 rtl/if/bd_fab_rx_if.sv
 rtl/if/bd_fab_tx_if.sv
+rtl/if/bd_line_hold_if.sv
 rtl/if/bd_pass_if.sv
 rtl/if/bd_rsp_if.sv
 rtl/if/bd_wake_if.sv

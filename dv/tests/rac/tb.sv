@@ -28,6 +28,7 @@ module tb;
   bd_wake_if wake ();
   bd_err_if err_dat ();
   bd_err_if err_rsp ();
+  bd_line_hold_if line_hold ();
 
   bd_rac dut (
       .clk(clk),
@@ -37,6 +38,7 @@ module tb;
       .fill(fill),
       .req_out(req_out),
       .rsp_out(rsp_out),
+      .line_hold(line_hold),
       .rsp_in(rsp_in),
       .dat_port(dat_port),
       .dat_in(dat_in),
@@ -198,6 +200,55 @@ module tb;
         fill_seen[fill[b].pass.rac].push_back(fill[b].pass);
         fill_cyc[fill[b].pass.rac] = cyc;
       end
+    end
+  end
+
+  // An entry holds its line at the fabric out from the cycle after its fill is
+  // offered until the cycle its Unblock is taken. The port lines are drawn from
+  // the lines of fills and from random lines.
+  bit ub_due[NUM_RAC];
+  line_addr_t ub_due_addr[NUM_RAC];
+  int line_hold_hits = 0;
+
+  function automatic logic line_due(input line_addr_t addr);
+    foreach (ub_due[r]) if (ub_due[r] && ub_due_addr[r] == addr) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic line_addr_t port_line();
+    int start;
+    start = urand(0, NUM_RAC - 1);
+    if (urand(0, 2) == 0) return line_addr_t'({$urandom, $urandom});
+    for (int i = 0; i < NUM_RAC; i++) begin
+      if (ub_due[(start+i)%NUM_RAC]) return ub_due_addr[(start+i)%NUM_RAC];
+    end
+    return ub_due_addr[start];
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (ub_due[r]) begin
+        ub_due[r] <= 1'b0;
+        ub_due_addr[r] <= '0;
+      end
+    end else begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (fill_offer[b]) begin
+          ub_due[fill_offer_pass[b].rac] <= 1'b1;
+          ub_due_addr[fill_offer_pass[b].rac] <= fill_offer_pass[b].addr;
+        end
+      end
+      if (rsp_out.valid && rsp_out.ready) ub_due[rsp_out.hdr.tag.entry] <= 1'b0;
+    end
+    line_hold.req_addr <= port_line();
+    line_hold.dat_addr <= port_line();
+  end
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      check(line_hold.req_hold === line_due(line_hold.req_addr), "REQ line hold");
+      check(line_hold.dat_hold === line_due(line_hold.dat_addr), "DAT line hold");
+      line_hold_hits += int'(line_hold.req_hold) + int'(line_hold.dat_hold);
     end
   end
 
@@ -1191,7 +1242,8 @@ module tb;
     $display("transactions %0d, requests %0d, responses %0d, errors reported %0d", txn_done,
              req_count, rsp_count, err_count);
     $display("merges refused after the owner's answer: %0d", refused_count);
-    finish("rac");
+    if (line_hold_hits < 1000) fail($sformatf("lines held at the fabric out only %0d times", line_hold_hits));
+    finish("rac", $sformatf("lines held %0d times", line_hold_hits));
   end
 
   initial begin

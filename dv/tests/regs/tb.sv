@@ -532,8 +532,16 @@ module tb;
       cycles++;
     end
     expect_equal("resend after the timeout", ($time - last_send_time - 5) / 10, ACK_TIMEOUT);
+
+    // an ack taken while the resend waits opens the ports only once the resend has gone
+    send_ack(MSG_CLRESETACK, 2'd0);
+    repeat (6) begin
+      expect_equal("ports shut while the resend waits", init.ports_open, 0);
+      expect_equal("resend still offered", tx.valid, 1);
+      @(negedge clk);
+    end
     wait_cluster_reset(2'd0, 0);
-    open_after_ack(2'd0);
+    expect_equal("ports open in the cycle after the resend", init.ports_open, 1);
     apb_read(hv("STATUS_OFFSET"), rdata);
     expect_equal("status fabric open", field_get("STATUS_FABRIC_OPEN", rdata), 1);
     expect_equal("status ports open", field_get("STATUS_PORTS_OPEN", rdata), 1);

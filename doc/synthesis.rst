@@ -355,10 +355,10 @@ from ``make synth-unit UNIT=...`` for the units.
      - +409
      - ``make synth-unit UNIT=bd_snp_data``
    * - ``bd_rac``
-     - 92,085
+     - 97,892
      - 13,604
      - 9
-     - +23
+     - +35
      - ``make synth-unit UNIT=bd_rac``
    * - ``bd_fwd``
      - 44,288
@@ -391,16 +391,16 @@ from ``make synth-unit UNIT=...`` for the units.
      - +92
      - ``make synth-unit UNIT=bd_fab_in``
    * - ``bd_fab_out``
-     - 13,823
-     - 1,921
+     - 14,308
+     - 1,967
      - 0
-     - +30
+     - +9
      - ``make synth-unit UNIT=bd_fab_out``
    * - ``bd_regs``
-     - 5,596
+     - 5,999
      - 1,149
      - 0
-     - +0
+     - +6
      - ``make synth-unit UNIT=bd_regs``
    * - ``bd_reset_ctl``
      - 915

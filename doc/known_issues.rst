@@ -61,6 +61,23 @@ Design weaknesses
        the RAC (``design.rst``, Lookups). Before the copy the window was
        one cycle. It costs time, not correctness.
 
+   * - Answers to forwards on the RSP vnet are not held behind an Unblock
+       of their line at the fabric out, which holds only REQ and DAT
+       messages (``design.rst``, Fabric ports).
+     - The home sends no forward for a line while this cluster's
+       transaction on it is open, and the sequence window drops copies, so
+       such an answer cannot be due while the line's Unblock is. No check
+       in the block enforces it.
+   * - The line hold at the fabric out assumes that no REQ or DAT message
+       about a line is already on its port when the RAC starts to cover the
+       line, the cycle after the line's fill is loaded.
+     - The line is locked in the tracker from the miss to the fill, a
+       request for a line in the write-back buffer waits for its WbAck, and
+       the home forwards nothing for the line meanwhile, so no other message
+       about it can be waiting then. If one were, it would drop its
+       ``valid``, which ``a_req_hold`` and ``a_dat_hold`` of
+       ``bd_fab_out_chk`` report in every simulation.
+
 Verification gaps
 -----------------
 

@@ -53,11 +53,11 @@ Units and files
      - Role
    * - core ingress
      - ``bd_core_ingress``, ``bd_core_srsp`` (one a core)
-     - per-core request queues per bank, request checks, bank hash, SRSP
-       queues and beat assembly, in-order retirement of each core's SRSP
+     - per-core request slots by transaction ID, request checks, bank hash,
+       SRSP queues and beat assembly, in-order retirement of each core's SRSP
    * - core egress
      - ``bd_core_egress``, ``bd_rsp_buffer``
-     - per-core response buffers of four lines with reservation, snoop queues
+     - per-core response buffers of five lines with reservation, snoop queues
    * - bank (x4)
      - ``bd_bank``, ``bd_bank_front``, ``bd_bank_back``
      - P0 to P4, tag SRAM, directory register file, pseudo-LRU, data array
@@ -363,6 +363,13 @@ release leaves only remote-phase locks on the line, because the home may be
 holding the owner's request until the forward is answered. An entry waiting for
 a write-back buffer entry replays when an entry of its bank retires. An entry
 told ``EVT_RETRY`` replays after eight cycles.
+
+Each bank has one replay register in the tracker, loaded round-robin from the
+entries that replay in that bank. An entry is not loaded while its core's
+response buffer was full (``rsp_full``) in the cycle before, and a replay that
+the bank does not take while its core is full goes back to its entry and
+gives the register to the next. A core that does not take its responses
+therefore never holds back the replays of other cores.
 
 No timing path runs through the tracker from an input port to an output
 port. Every output is formed from the tracker's own registers, and every
@@ -803,15 +810,25 @@ with a one-hot match (AND-OR) instead of an encoded index.
 Core ingress and egress
 -----------------------
 
-Each core has one request queue per bank, so a request to a busy bank never
-blocks the core's requests to the others. A request is checked (opcode, ID
-in use) in the cycle after it is taken at the port, against the tracker's
-registered state. A request whose entry awaits its GrantAck is held in the
-port register until the GrantAck is taken, and so is a request for the line
-that its entry's release record still holds (see `Tracker`_). Each bank picks
-round-robin among the eight cores' queues for it. With the bank's queues
-empty the request goes from the port register straight into P0, in the cycle
-after it was taken.
+Each core has one port register and one request slot per transaction ID. A
+request is checked (opcode, ID in use) in the cycle after it is taken at the
+port, against the tracker's registered state. A request whose entry awaits
+its GrantAck is held in the port register until the GrantAck is taken, and so
+is a request for the line that its entry's release record still holds (see
+`Tracker`_). A request that passes the check claims its tracker entry and
+moves into the slot of its ID, which is free because the entry was idle. The
+port register is therefore free in the next cycle whatever the banks are
+doing, and a request to a busy bank never blocks the core's requests to the
+others.
+
+Each bank picks round-robin among the cores, and within a core round-robin by
+ID among the slots that hold a request for the bank. A core whose response
+buffer is full (``rsp_full``) is left out of every bank's pick, so a core that
+does not take its responses never holds a bank. With no slot of the core
+waiting for the bank, the request goes from the port register straight into
+P0, in the cycle after it was taken. The request offered to a bank may change
+before the bank takes it, when the offered core's buffer fills or when a
+request of the same core comes first in the ID order.
 
 Each core's SRSP messages are queued and retire in arrival order. WbData beats
 are assembled into a line and offered to the bank as ``PASS_WB``. A snoop
@@ -820,7 +837,7 @@ With the queue empty and no WbData in the bank, a snoop response or GrantAck
 is offered to the tracker in the cycle it is taken at the port, and is queued
 only if the tracker does not take it then.
 
-Each core's response buffer (``bd_rsp_buffer``) holds four lines. Slots leave in the order their
+Each core's response buffer (``bd_rsp_buffer``) holds five lines. Slots leave in the order their
 lines were written, two beats a line. Among lines written in one cycle the
 RAC's is the oldest, then the banks' in bank order. A line is on the port from
 the cycle after it is written, except a data line the RAC writes while its core
@@ -869,7 +886,8 @@ A bank asks for at most one slot a cycle, for the first of these:
 
 A grant goes to the pass that asked, in P1 or P2 by then. A request pass
 (new or replay) and ``PASS_SNPDONE`` may need a line. They issue without a
-slot and are not picked while ``rsp_full`` is set for their core. A pass that
+slot and are not picked while ``rsp_full`` is set for their core, and neither
+ingress nor the tracker's replay register offers a request of such a core. A pass that
 holds no slot in P2 and would write a line is decided ``EVT_RETRY`` with no
 other effect, and the tracker issues it again after eight cycles. A
 write-back issues only with its slot, which the bank holds from the grant
@@ -928,7 +946,7 @@ flops inside the wrappers. ``ecc.rst`` gives the tiling.
      - 64 x 512
      - 1R1W
    * - core response buffers
-     - 4 lines per core
+     - 5 lines per core
      - flops
    * - pseudo-LRU
      - 15 bits per set
@@ -941,11 +959,16 @@ A hit at no load is handshaked in cycle 0, registered by ingress, enters P0
 in cycle 1, and writes its line into the core's response buffer from P4, so
 its first beat is on the RSP port in cycle 6 (``top_hit_latency``).
 
-The four banks take one pass a cycle each. A core's response port moves half
-a line a cycle, and four response lines per core keep the banks from waiting
-on a slow core. Write-backs count as accesses because each takes a bank pass
-and answers a WbAck (``top_hit_throughput`` reports read hits and hits with
-25% RdX).
+The four banks take one pass a cycle each, and a core's response port moves
+half a line a cycle, so eight cores reading random lines over the four banks
+can reach four accesses a cycle at most. A response line holds its slot for
+at least six cycles, from the grant in P1 to its second beat, so a core
+needs three slots to keep its port busy. The fifth line absorbs the bursts
+in which several banks answer one core at once. A pass that finds no slot
+in P2 is a bank cycle lost, and a full core's requests wait in their slots
+while the banks serve other cores. Write-backs count as accesses because
+each takes a bank pass and answers a WbAck (``top_hit_throughput`` reports
+read hits and hits with 25% RdX).
 
 Remote reads are limited by the 64 transaction IDs of the cluster: at 0.5 line
 a cycle each ID must turn around in 128 cycles. The fabric round trip is 120

@@ -15,6 +15,7 @@ module bd_tracker_lock_formal
     input logic [NUM_BANKS-1:0] issue_high,
     input logic [NUM_BANKS-1:0] p1_hold,
     input logic [NUM_BANKS-1:0] replay_ready,
+    input core_vec_t rsp_full,
     input logic [NUM_BANKS-1:0] done_ready,
     input logic [NUM_CORES-1:0] snp_ready,
     input logic [NUM_CORES-1:0] srsp_valid,
@@ -63,6 +64,7 @@ module bd_tracker_lock_formal
       .srsp(srsp),
       .snp_data(snp_data),
       .wake(wake),
+      .rsp_full(rsp_full),
       .err(err)
   );
 

@@ -245,6 +245,7 @@ module bd_l2
       .srsp(trk_srsp),
       .snp_data(snp_data.trk),
       .wake(wake.trk),
+      .rsp_full(rsp_wr[0].rsp_full),
       .err(err[ERR_TRACKER])
   );
 

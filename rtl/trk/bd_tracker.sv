@@ -13,6 +13,7 @@ module bd_tracker
     bd_srsp_ctl_if.dst srsp[NUM_CORES],
     bd_snp_data_if.trk snp_data,
     bd_wake_if.trk wake,
+    input core_vec_t rsp_full,
     bd_err_if.src err
 );
 
@@ -83,6 +84,8 @@ module bd_tracker
   pass_ctl_t done_data[NUM_BANKS];
   logic [NUM_BANKS-1:0] done_ready;
   logic [NUM_TRK-1:0] replay_load;
+  logic [NUM_TRK-1:0] replay_back;
+  core_vec_t rsp_full_q;
   logic [NUM_TRK-1:0] done_load;
   logic [NUM_TRK-1:0] done_sent;
 
@@ -183,6 +186,7 @@ module bd_tracker
       ctl[e].rel_fill_way = evt_data[record_bank].way;
       ctl[e].wbb_wake = wake.wbb_retire && wake.wbb_retire_addr == entries[e].addr;
       ctl[e].replay_load = replay_load[e];
+      ctl[e].replay_back = replay_back[e];
       ctl[e].done_load = done_load[e];
       ctl[e].done_sent = done_sent[e];
       ctl[e].snp_load = snp_load[e];
@@ -397,6 +401,12 @@ module bd_tracker
   assign snp_data.wr_entry = data_entry;
   assign snp_data.wr_core  = data_core;
 
+  // response buffers full in the cycle before, for the replay picks
+  always_ff @(posedge clk) begin
+    if (!rst_n) rsp_full_q <= '0;
+    else rsp_full_q <= rsp_full;
+  end
+
   bd_trk_pass u_pass (
       .clk(clk),
       .rst_n(rst_n),
@@ -404,6 +414,7 @@ module bd_tracker
       .replay_valid(replay_valid),
       .replay_pass(replay_data),
       .replay_ready(replay_ready),
+      .core_full(rsp_full_q),
       .done_valid(done_valid),
       .done_pass(done_data),
       .done_ready(done_ready),
@@ -413,6 +424,7 @@ module bd_tracker
       .data_bank(snp_data.load_bank),
       .data_used(snp_data.load_data),
       .replay_load(replay_load),
+      .replay_back(replay_back),
       .done_load(done_load),
       .done_sent(done_sent)
   );

@@ -9,6 +9,7 @@ module bd_tracker_chk
     input logic [NUM_BANKS-1:0] replay_valid,
     input pass_ctl_t replay_data[NUM_BANKS],
     input logic [NUM_BANKS-1:0] replay_ready,
+    input core_vec_t rsp_full_q,
     input logic [NUM_BANKS-1:0] done_valid,
     input pass_ctl_t done_data[NUM_BANKS],
     input logic [NUM_BANKS-1:0] done_ready,
@@ -75,14 +76,23 @@ module bd_tracker_chk
     pass_ctl_t replay_prev;
     pass_ctl_t done_prev;
     logic replay_stall;
+    logic replay_full;
     logic done_stall;
 
     always_ff @(posedge clk) begin
       replay_prev <= replay_data[b];
       done_prev <= done_data[b];
-      replay_stall <= rst_n && replay_valid[b] && !replay_ready[b];
+      // a replay of a core whose buffer is full may go back to its entry
+      replay_stall <= rst_n && replay_valid[b] && !replay_ready[b] &&
+          !rsp_full_q[replay_data[b].trk[TRK_W-1-:CORE_W]];
+      replay_full <= rst_n && replay_valid[b] && !replay_ready[b] &&
+          rsp_full_q[replay_data[b].trk[TRK_W-1-:CORE_W]];
       done_stall <= rst_n && done_valid[b] && !done_ready[b];
     end
+
+    a_replay_gives_way :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        replay_full |-> !replay_valid[b] || replay_data[b].trk != replay_prev.trk);
 
     a_replay_hold :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -340,6 +350,7 @@ bind bd_tracker bd_tracker_chk u_chk (
     .replay_valid(replay_valid),
     .replay_data(replay_data),
     .replay_ready(replay_ready),
+    .rsp_full_q(rsp_full_q),
     .done_valid(done_valid),
     .done_data(done_data),
     .done_ready(done_ready),

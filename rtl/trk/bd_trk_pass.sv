@@ -11,6 +11,7 @@ module bd_trk_pass
     output logic [NUM_BANKS-1:0] replay_valid,
     output pass_ctl_t replay_pass[NUM_BANKS],
     input logic [NUM_BANKS-1:0] replay_ready,
+    input core_vec_t core_full,
     output logic [NUM_BANKS-1:0] done_valid,
     output pass_ctl_t done_pass[NUM_BANKS],
     input logic [NUM_BANKS-1:0] done_ready,
@@ -20,11 +21,13 @@ module bd_trk_pass
     output bank_t data_bank,
     output logic data_used,
     output logic [NUM_TRK-1:0] replay_load,
+    output logic [NUM_TRK-1:0] replay_back,
     output logic [NUM_TRK-1:0] done_load,
     output logic [NUM_TRK-1:0] done_sent
 );
 
   logic [NUM_TRK-1:0] replay_load_bank[NUM_BANKS];
+  logic [NUM_TRK-1:0] replay_back_bank[NUM_BANKS];
   logic [NUM_TRK-1:0] done_sent_bank  [NUM_BANKS];
 
   // replays, one slot per bank
@@ -34,14 +37,21 @@ module bd_trk_pass
     trk_idx_t gnt_idx;
     logic gnt_valid;
     logic load;
+    logic back;
     logic valid_q;
     pass_ctl_t pass_q;
 
+    // entries of cores whose response buffer was full wait their turn
     always_comb begin
       for (int e = 0; e < NUM_TRK; e++) begin
-        want[e] = (entries[e].state == TRK_REPLAY) && (entries[e].bank == bank_t'(b));
+        want[e] = (entries[e].state == TRK_REPLAY) && (entries[e].bank == bank_t'(b)) &&
+            !core_full[e>>TXN_ID_W];
       end
     end
+
+    // a replay of a full core that the bank refuses goes back to its entry
+    assign back = valid_q && !replay_ready[b] && core_full[pass_q.trk[TRK_W-1-:CORE_W]];
+    assign replay_back_bank[b] = back ? NUM_TRK'(1) << pass_q.trk : '0;
 
     bd_rr_arb #(
         .N(NUM_TRK)
@@ -55,7 +65,7 @@ module bd_trk_pass
         .gnt_valid(gnt_valid)
     );
 
-    assign load = gnt_valid && (!valid_q || replay_ready[b]);
+    assign load = gnt_valid && (!valid_q || replay_ready[b] || back);
     assign replay_load_bank[b] = load ? gnt : '0;
 
     always_ff @(posedge clk) begin
@@ -71,7 +81,7 @@ module bd_trk_pass
         pass_q.op <= entries[gnt_idx].op;
         pass_q.replay <= 1'b1;
         pass_q.rac <= rac_idx_t'(gnt_idx);
-      end else if (replay_ready[b]) begin
+      end else if (replay_ready[b] || back) begin
         valid_q <= 1'b0;
       end
     end
@@ -171,9 +181,11 @@ module bd_trk_pass
 
   always_comb begin
     replay_load = '0;
+    replay_back = '0;
     done_sent   = '0;
     for (int b = 0; b < NUM_BANKS; b++) begin
       replay_load = replay_load | replay_load_bank[b];
+      replay_back = replay_back | replay_back_bank[b];
       done_sent   = done_sent | done_sent_bank[b];
     end
   end

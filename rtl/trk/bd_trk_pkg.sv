@@ -85,6 +85,7 @@ package bd_trk_pkg;
     logic release_victim_done;
     logic wbb_wake;
     logic replay_load;
+    logic replay_back;
     logic done_load;
     logic done_sent;
     core_vec_t snp_load;

@@ -178,6 +178,7 @@ module bd_l2
       .core_srsp_beat(core_srsp_beat),
       .core_srsp_data(core_srsp_data),
       .core_srsp_poison(core_srsp_poison),
+      .rsp_full(rsp_wr[0].rsp_full),
       .req_out(new_req),
       .wb_out(wb_pass),
       .trk_alloc(trk_alloc.ingress),

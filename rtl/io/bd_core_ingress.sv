@@ -1,7 +1,6 @@
 module bd_core_ingress
   import bd_pkg::*;
 #(
-    parameter int REQ_QUEUE_DEPTH  = 2,
     parameter int SRSP_QUEUE_DEPTH = 4
 ) (
     input logic clk,
@@ -29,6 +28,7 @@ module bd_core_ingress
     input logic [NUM_CORES-1:0][BEAT_W-1:0] core_srsp_data,
     input logic [NUM_CORES-1:0] core_srsp_poison,
 
+    input core_vec_t rsp_full,
     bd_req_if.src req_out[NUM_BANKS],
     bd_pass_if.src wb_out[NUM_BANKS],
     bd_trk_alloc_if.ingress trk_alloc,
@@ -38,7 +38,6 @@ module bd_core_ingress
     bd_err_if.src err
 );
 
-  localparam int REQ_W = $bits(core_req_t);
   localparam int NUM_IDS = 1 << TXN_ID_W;
   localparam int NUM_ERR_SRC = 2 * NUM_CORES;
   localparam int ERR_SRC_W = $clog2(NUM_ERR_SRC);
@@ -93,12 +92,14 @@ module bd_core_ingress
   logic [NUM_CORES-1:0] port_drop;
   bank_t [NUM_CORES-1:0] port_bank;
 
-  // request queues, one per core and bank
-  logic [NUM_CORES-1:0][NUM_BANKS-1:0] queue_push;
-  logic [NUM_CORES-1:0][NUM_BANKS-1:0] queue_space;
-  logic [NUM_CORES-1:0][NUM_BANKS-1:0] queue_valid;
-  logic [NUM_CORES-1:0][NUM_BANKS-1:0] queue_pop;
-  core_req_t [NUM_CORES-1:0][NUM_BANKS-1:0] queue_head;
+  // request slots, one per core and transaction ID
+  logic [NUM_CORES-1:0][NUM_IDS-1:0] slot_valid_q;
+  core_req_op_e [NUM_CORES-1:0][NUM_IDS-1:0] slot_op_q;
+  line_addr_t [NUM_CORES-1:0][NUM_IDS-1:0] slot_addr_q;
+  logic [NUM_CORES-1:0][NUM_BANKS-1:0] slot_any;
+  txn_id_t [NUM_CORES-1:0][NUM_BANKS-1:0] slot_pick;
+  logic [NUM_CORES-1:0][NUM_BANKS-1:0] slot_taken;
+  core_req_t [NUM_CORES-1:0][NUM_BANKS-1:0] slot_req;
   logic [NUM_CORES-1:0][NUM_BANKS-1:0] bypass_offer;
   logic [NUM_CORES-1:0][NUM_BANKS-1:0] bypass_taken;
 
@@ -142,7 +143,7 @@ module bd_core_ingress
     assign port_bad_op[c] = port_valid_q[c] && !same_id && (port_req_q[c].op == REQ_RSVD);
     assign port_id_busy[c] = port_valid_q[c] && !same_id && !port_bad_op[c] && busy && !await_ack;
     assign port_good[c] = port_valid_q[c] && !same_id && !port_bad_op[c] && !busy && !await_ack;
-    assign port_leave[c] = port_good[c] && queue_space[c][port_bank[c]];
+    assign port_leave[c] = port_good[c];
     assign port_drop[c] = (port_bad_op[c] || port_id_busy[c]) && !req_err_valid_q[c];
 
     assign core_req_ready[c] = init.ports_open && (!port_valid_q[c] || port_leave[c] || port_drop[c]);
@@ -195,37 +196,57 @@ module bd_core_ingress
       end
     end
 
-    // queues
-    for (genvar b = 0; b < NUM_BANKS; b++) begin : g_queue
-      logic in_ready;
-      logic [REQ_W-1:0] head;
+    // slots, filled from the port unless a bank takes the request at once
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        slot_valid_q[c] <= '0;
+      end else begin
+        for (int b = 0; b < NUM_BANKS; b++) begin
+          if (slot_taken[c][b]) slot_valid_q[c][slot_pick[c][b]] <= 1'b0;
+        end
+        if (port_leave[c] && bypass_taken[c] == '0) slot_valid_q[c][port_req_q[c].id] <= 1'b1;
+      end
+    end
 
-      assign bypass_offer[c][b] = port_good[c] && (port_bank[c] == bank_t'(b)) && !queue_valid[c][b];
-      assign queue_push[c][b] = port_leave[c] && (port_bank[c] == bank_t'(b)) && !bypass_taken[c][b];
-      assign queue_space[c][b] = in_ready;
-      assign queue_head[c][b] = core_req_t'(head);
+    always_ff @(posedge clk) begin
+      if (port_leave[c]) begin
+        slot_op_q[c][port_req_q[c].id]   <= port_req_q[c].op;
+        slot_addr_q[c][port_req_q[c].id] <= port_req_q[c].addr;
+      end
+    end
 
-      bd_fifo #(
-          .WIDTH(REQ_W),
-          .DEPTH(REQ_QUEUE_DEPTH)
-      ) u_queue (
+    // per bank, the next slot by ID
+    for (genvar b = 0; b < NUM_BANKS; b++) begin : g_slot_pick
+      logic [NUM_IDS-1:0] here;
+
+      for (genvar i = 0; i < NUM_IDS; i++) begin : g_here
+        assign here[i] = slot_valid_q[c][i] && (addr_bank(slot_addr_q[c][i]) == bank_t'(b));
+      end
+
+      bd_rr_arb #(
+          .N(NUM_IDS)
+      ) u_id_arb (
           .clk(clk),
           .rst_n(rst_n),
-          .in_valid(queue_push[c][b]),
-          .in_ready(in_ready),
-          .in_data(port_req_q[c]),
-          .out_valid(queue_valid[c][b]),
-          .out_ready(queue_pop[c][b]),
-          .out_data(head),
+          .req(here),
+          .advance(slot_taken[c][b]),
           // verilator lint_off PINCONNECTEMPTY
-          // the fill level is not needed, in_ready says enough
-          .count()
+          // the index drives the mux
+          .gnt(),
           // verilator lint_on PINCONNECTEMPTY
+          .gnt_idx(slot_pick[c][b]),
+          .gnt_valid(slot_any[c][b])
       );
+
+      assign slot_req[c][b].core = core_t'(c);
+      assign slot_req[c][b].id = slot_pick[c][b];
+      assign slot_req[c][b].op = slot_op_q[c][slot_pick[c][b]];
+      assign slot_req[c][b].addr = slot_addr_q[c][slot_pick[c][b]];
+      assign bypass_offer[c][b] = port_good[c] && (port_bank[c] == bank_t'(b)) && !slot_any[c][b];
     end
   end
 
-  // bank request arbitration, a queue head or else the port register
+  // bank request arbitration over the cores, a slot or else the port register
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_req_bank
     logic [NUM_CORES-1:0] cand;
     logic [NUM_CORES-1:0] gnt;
@@ -233,15 +254,16 @@ module bd_core_ingress
     logic gnt_valid;
     logic taken;
 
+    // a core with no free response line is left out, so it never holds the bank
     for (genvar c = 0; c < NUM_CORES; c++) begin : g_cand
-      assign cand[c] = queue_valid[c][b] || bypass_offer[c][b];
-      assign queue_pop[c][b] = gnt[c] && queue_valid[c][b] && bank_req_ready[b];
-      assign bypass_taken[c][b] = gnt[c] && !queue_valid[c][b] && bank_req_ready[b];
+      assign cand[c] = (slot_any[c][b] || bypass_offer[c][b]) && !rsp_full[c];
+      assign slot_taken[c][b] = gnt[c] && slot_any[c][b] && bank_req_ready[b];
+      assign bypass_taken[c][b] = gnt[c] && !slot_any[c][b] && bank_req_ready[b];
     end
 
     assign taken = gnt_valid && bank_req_ready[b];
     assign bank_req_valid[b] = gnt_valid;
-    assign bank_req[b] = queue_valid[gnt_idx][b] ? queue_head[gnt_idx][b] : port_req_q[gnt_idx];
+    assign bank_req[b] = slot_any[gnt_idx][b] ? slot_req[gnt_idx][b] : port_req_q[gnt_idx];
 
     bd_rr_arb #(
         .N(NUM_CORES),

@@ -18,15 +18,24 @@ module bd_core_ingress_chk
     input logic [NUM_CORES-1:0] port_leave,
     input logic [NUM_CORES-1:0] port_valid_q,
     input core_req_t [NUM_CORES-1:0] port_req,
-    input logic [NUM_CORES-1:0] core_req_ready
+    input logic [NUM_CORES-1:0] core_req_ready,
+    input core_vec_t rsp_full,
+    input logic [NUM_CORES-1:0][(1<<TXN_ID_W)-1:0] slot_valid_q
 );
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
-    a_req_hold :
+    // a waiting core keeps its turn at the bank unless its response buffer fills
+    a_req_turn :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (bank_req_valid[b] && !bank_req_ready[b]) |=> bank_req_valid[b] && $stable(
-        bank_req[b]
-    ));
+        (bank_req_valid[b] && !bank_req_ready[b]) |=> (bank_req_valid[b] &&
+        bank_req[b].core == $past(
+        bank_req[b].core
+    )) || rsp_full[$past(
+        bank_req[b].core
+    )]);
+    a_req_not_full :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        bank_req_valid[b] |-> !rsp_full[bank_req[b].core]);
     a_req_bank :
     assert property (@(posedge clk) disable iff (!rst_n) bank_req_valid[b] |-> (addr_bank(
         bank_req[b].addr
@@ -73,6 +82,10 @@ module bd_core_ingress_chk
     assert property (@(posedge clk) disable iff (!rst_n) wb_wait_q[c] |-> !trk_valid[c] && !fwd_valid[c]);
     a_alloc_from_port :
     assert property (@(posedge clk) disable iff (!rst_n) port_leave[c] |-> port_valid_q[c]);
+    // the slot of an accepted ID is free, because its tracker entry was idle
+    a_slot_free :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        port_leave[c] |-> !slot_valid_q[c][port_req[c].id]);
     // the tracker marks an entry busy a cycle late, so one ID is never taken twice in a row
     a_alloc_spaced :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -103,5 +116,7 @@ bind bd_core_ingress bd_core_ingress_chk u_core_ingress_chk (
     .port_leave(port_leave),
     .port_valid_q(port_valid_q),
     .port_req(port_req_q),
-    .core_req_ready(core_req_ready)
+    .core_req_ready(core_req_ready),
+    .rsp_full(rsp_full),
+    .slot_valid_q(slot_valid_q)
 );

@@ -64,6 +64,8 @@ module tb;
 
   logic ports_open;
   logic fabric_open;
+  core_vec_t rsp_full;
+  logic [NUM_BANKS-1:0] bank_open;
 
   assign init.sweep_valid = 1'b0;
   assign init.sweep_set   = '0;
@@ -88,6 +90,7 @@ module tb;
       .core_srsp_beat(core_srsp_beat),
       .core_srsp_data(core_srsp_data),
       .core_srsp_poison(core_srsp_poison),
+      .rsp_full(rsp_full),
       .req_out(req_out),
       .wb_out(wb_out),
       .trk_alloc(trk_alloc),
@@ -100,6 +103,7 @@ module tb;
   // flat views of the neighbour side
   logic [NUM_BANKS-1:0] bank_valid;
   logic [NUM_BANKS-1:0] bank_ready;
+  logic [NUM_BANKS-1:0] bank_take;
   core_req_t bank_req[NUM_BANKS];
   logic [NUM_BANKS-1:0] wb_valid;
   logic [NUM_BANKS-1:0] wb_ready;
@@ -116,7 +120,9 @@ module tb;
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     assign bank_valid[b] = req_out[b].valid;
     assign bank_req[b] = req_out[b].req;
-    assign req_out[b].ready = bank_ready[b];
+    // like a bank, refuse a request whose core has no free response line
+    assign bank_take[b] = bank_ready[b] && !rsp_full[bank_req[b].core];
+    assign req_out[b].ready = bank_take[b];
     assign wb_valid[b] = wb_out[b].valid;
     assign wb_pass[b] = wb_out[b].pass;
     assign wb_out[b].ready = wb_ready[b];
@@ -164,6 +170,8 @@ module tb;
   int req_seen_bank[NUM_CORES];
   int bypass_hits;
   int held_reqs;
+  int full_left_out;
+  int past_busy_bank;
   int waited_behind_wb;
   int wb_done_count;
   int decoys;
@@ -274,17 +282,23 @@ module tb;
       end
     end
 
-    // bank request ports
+    // bank request ports: a core's requests for one bank may go in any order
     for (int b = 0; b < NUM_BANKS; b++) begin
-      if (bank_valid[b] && bank_ready[b]) begin
+      if (bank_valid[b] && rsp_full[bank_req[b].core])
+        fail($sformatf("bank %0d offered a request of core %0d, whose buffer is full", b,
+                       bank_req[b].core));
+      if (bank_valid[b] && bank_take[b]) begin
         core_req_t got;
         core_req_t exp;
         int c;
+        int hit;
         got = bank_req[b];
         c   = int'(got.core);
-        if (bank_q[c][b].size() == 0) fail($sformatf("bank %0d: request of core %0d not sent", b, c));
-        exp = bank_q[c][b].pop_front();
-        if (got !== exp) fail($sformatf("bank %0d: got %p, expected %p", b, got, exp));
+        hit = -1;
+        foreach (bank_q[c][b][i]) if (hit < 0 && bank_q[c][b][i] === got) hit = i;
+        if (hit < 0) fail($sformatf("bank %0d: got %p, which core %0d did not send", b, got, c));
+        else bank_q[c][b].delete(hit);
+        exp = got;
         for (int i = 0; i < alloc_q[c].size(); i++)
         if (alloc_q[c][i] == exp)
           fail($sformatf("bank got a request before its claim: %p (claims %0d, now %0d)", exp, alloc_q[c].size(), now));
@@ -505,6 +519,12 @@ module tb;
       end
     end
 
+    // response buffers fill now and then, and a bank refuses a request of a full core
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (traffic_on && mode >= 2 && $urandom_range(0, 19) == 0) rsp_full[c] = !rsp_full[c];
+      if (traffic_on && mode < 2 && $urandom_range(0, 3) == 0) rsp_full[c] = 1'b0;
+    end
+
     // neighbours' ready
     for (int b = 0; b < NUM_BANKS; b++) begin
       case (mode)
@@ -512,6 +532,7 @@ module tb;
         2: bank_ready[b] = 1'($urandom_range(0, 1));
         default: bank_ready[b] = ($urandom_range(0, 9) == 0);
       endcase
+      bank_ready[b] = bank_ready[b] && bank_open[b];
       wb_ready[b] = (mode == 3) ? ($urandom_range(0, 3) == 0) : 1'b1;
     end
     for (int c = 0; c < NUM_CORES; c++) begin
@@ -560,6 +581,8 @@ module tb;
       for (int b = 0; b < NUM_BANKS; b++) bank_q[c][b].delete();
     end
     evt_valid = '0;
+    rsp_full = '0;
+    bank_open = '1;
   endtask
 
   task automatic do_reset();
@@ -693,6 +716,65 @@ module tb;
     model_rel[t] = 1'b0;
   endtask
 
+  // one request through the port, with the cycles spent waiting for it
+  task automatic send_one(input int c, input int id, input int bank, input int limit);
+    int waited;
+    core_req_valid[c] = 1'b1;
+    core_req_op[c] = 2'(REQ_RDS);
+    core_req_id[c] = TXN_ID_W'(id);
+    core_req_addr[c] = {addr_in_bank(bank), 6'd0};
+    core_id_out[c][id] = 1'b1;
+    waited = 0;
+    do begin
+      cycle();
+      waited++;
+    end while (!req_took[c] && waited < limit);
+    if (!req_took[c]) fail($sformatf("core %0d: port not ready for ID %0d in %0d cycles", c, id, limit));
+    core_req_valid[c] = 1'b0;
+  endtask
+
+  // a core with a full response buffer does not hold the bank for the others
+  task automatic full_core_check();
+    int waited;
+    rsp_full[3] = 1'b1;
+    send_one(3, 1, 2, 4);
+    repeat (4) cycle();
+    if (bank_q[3][2].size() != 1) fail("request of a full core taken by its bank");
+    send_one(5, 0, 2, 4);
+    waited = 0;
+    while (bank_q[5][2].size() != 0 && waited < 6) begin
+      cycle();
+      waited++;
+    end
+    if (bank_q[5][2].size() != 0) fail("bank held for a core whose response buffer is full");
+    repeat (20) cycle();
+    if (bank_q[3][2].size() != 1) fail("request of a full core taken by its bank");
+    rsp_full[3] = 1'b0;
+    repeat (4) cycle();
+    if (bank_q[3][2].size() != 0) fail("request not taken once its core had a free line");
+    full_left_out++;
+  endtask
+
+  // requests queued for a busy bank leave the port free for the other banks
+  task automatic busy_bank_check();
+    int waited;
+    bank_open[1] = 1'b0;
+    for (int id = 0; id < 5; id++) send_one(2, id, 1, 4);
+    send_one(2, 5, 3, 4);
+    waited = 0;
+    while (bank_q[2][3].size() != 0 && waited < 6) begin
+      cycle();
+      waited++;
+    end
+    if (bank_q[2][3].size() != 0) fail("request for an idle bank waited behind a busy bank");
+    if (bank_q[2][1].size() != 5)
+      fail($sformatf("busy bank took requests, %0d left", bank_q[2][1].size()));
+    bank_open[1] = 1'b1;
+    repeat (10) cycle();
+    if (bank_q[2][1].size() != 0) fail("requests for the busy bank not taken once it opened");
+    past_busy_bank++;
+  endtask
+
   // the same ID sent twice back to back: the second is refused as busy
   task automatic duplicate_check();
     trk_idx_t t;
@@ -724,6 +806,8 @@ module tb;
     now = 0;
     bypass_hits = 0;
     held_reqs = 0;
+    full_left_out = 0;
+    past_busy_bank = 0;
     waited_behind_wb = 0;
     wb_done_count = 0;
     decoys = 0;
@@ -755,6 +839,8 @@ module tb;
     id_checks();
     duplicate_check();
     release_record_check();
+    full_core_check();
+    busy_bank_check();
 
     traffic_on = 1'b1;
     req_traffic_on = 1'b1;
@@ -783,6 +869,7 @@ module tb;
     traffic_on = 1'b0;
     req_traffic_on = 1'b0;
     mode = 0;
+    rsp_full = '0;
     repeat (300) cycle();
     for (int c = 0; c < NUM_CORES; c++) begin
       if (expect_out[c].size() != 0 || send_q[c].size() != 0)
@@ -794,7 +881,8 @@ module tb;
         fail($sformatf("core %0d: %0d beat errors logged, %0d expected", c, srsp_err_seen[c], srsp_err_expect[c]));
     end
     if (err_expect.size() != 0) fail($sformatf("%0d request errors never logged", err_expect.size()));
-    if (waited_behind_wb == 0 || held_reqs < 2 || decoys == 0)
+    if (waited_behind_wb == 0 || held_reqs < 2 || decoys == 0 || full_left_out == 0 ||
+        past_busy_bank == 0)
       fail($sformatf("corner not reached: behind wb %0d held %0d", waited_behind_wb, held_reqs));
     finish("io_core_ingress", $sformatf(
            "%0d requests, %0d snoop responses, %0d errors, %0d held, %0d behind a write-back",

@@ -210,6 +210,7 @@ module tb;
       .srsp(trk_srsp),
       .snp_data(snp_data.trk),
       .wake(wake.trk),
+      .rsp_full(rsp_full_d),
       .err(err.src)
   );
 
@@ -427,6 +428,10 @@ module tb;
   bit follow_random;
   bit eager_sel;
   bit hold_ack[NUM_CORES];
+  // response buffers full, and cores whose replays the bank model refuses
+  core_vec_t rsp_full_d;
+  bit refuse_replay[NUM_CORES];
+  bit full_random;
   logic [BEATS-1:0] force_poison[NUM_CORES];
   bit follow_up[NUM_TRK];
   core_req_op_e follow_op[NUM_TRK];
@@ -1517,6 +1522,12 @@ module tb;
     end
   endtask
 
+  // a bank does not take a replay of a core whose response buffer is full
+  function automatic bit replay_refused(input pass_t pass);
+    core_t core = trk_core(int'(pass.trk));
+    return rsp_full_d[core] || refuse_replay[core];
+  endfunction
+
   // P0 picks among the passes offered in this cycle and shows the one entering P1 at the next
   // edge to the tracker's copy
   task automatic drive_p1();
@@ -1532,7 +1543,7 @@ module tb;
         else if (tb_queue[b].size() > 0 && tb_queue[b][0].kind != PASS_REQ && !fill_held(b))
           sel[b] = 3;
         else if (done_valid[b]) sel[b] = 1;
-        else if (replay_valid[b] && urand(0, 2) != 0) sel[b] = 2;
+        else if (replay_valid[b] && urand(0, 2) != 0 && !replay_refused(replay_pass[b])) sel[b] = 2;
         else if (tb_queue[b].size() > 0 && !fill_held(b)) sel[b] = 3;
       end
       done_ready_n[b]   <= sel[b] == 1;
@@ -1775,6 +1786,13 @@ module tb;
   task automatic step();
     if (!after_reset) check_steady();
     after_reset = 1'b0;
+    // a core's buffer fills for a few cycles now and then, as its port drains
+    if (full_random) begin
+      core_vec_t full = rsp_full_d;
+      for (int c = 0; c < NUM_CORES; c++) if (urand(0, 3) == 0) full[c] = 1'b0;
+      if (urand(0, 19) == 0) full[urand(0, NUM_CORES - 1)] = 1'b1;
+      rsp_full_d <= full;
+    end
     follow_records();
     judge_late_checks();
     rac_events();
@@ -2148,6 +2166,8 @@ module tb;
       intake[c].valid = 1'b0;
       port_alloc[c] = 1'b0;
       hold_ack[c] = 1'b0;
+      refuse_replay[c] = 1'b0;
+      rsp_full_d[c] = 1'b0;
       hold_snoop[c] = 1'b0;
       force_poison[c] = '0;
     end
@@ -2620,6 +2640,46 @@ module tb;
     wait_idle(2000);
     check(replay_count[t] == 1, $sformatf(
           "expected one replay after the retirement, saw %0d", replay_count[t]));
+  endtask
+
+  task automatic case_full_core_replay();
+    line_addr_t a = pool[1];
+    line_addr_t b = pool[5];
+    int t_full = entry(2, 0);
+    int t_other = entry(5, 0);
+    int bank = int'(addr_bank(a));
+    int waited;
+    wbb_t entry_wbb;
+    $display("tb: a replay of a full core gives way to other cores' replays");
+    clear_model();
+    check(addr_bank(b) == addr_bank(a), "the two lines must share a bank");
+    entry_wbb.addr = a;
+    entry_wbb.retire = cycle + 40;
+    wbb.push_back(entry_wbb);
+    entry_wbb.addr = b;
+    entry_wbb.retire = cycle + 60;
+    wbb.push_back(entry_wbb);
+    refuse_replay[2] = 1'b1;
+    @(posedge clk);
+    issue(2, 0, REQ_RDS, a);
+    issue(5, 0, REQ_RDS, b);
+
+    // core 2's replay waits in the register, then its buffer fills
+    waited = 0;
+    while (!(replay_valid[bank] && int'(replay_pass[bank].trk) == t_full) && waited < 200) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(waited < 200, "the first replay was never offered");
+    rsp_full_d[2] <= 1'b1;
+    wait_cycles(150);
+    check(replay_count[t_other] == 1 && replay_count[t_full] == 0, $sformatf(
+          "with core 2 full, replays: core 5 %0d, core 2 %0d, expected 1 and 0",
+          replay_count[t_other], replay_count[t_full]));
+    refuse_replay[2] = 1'b0;
+    rsp_full_d[2] <= 1'b0;
+    wait_idle(2000);
+    check(replay_count[t_full] == 1, "the full core's replay never went once it had room");
   endtask
 
   task automatic case_eight_cores();
@@ -3394,7 +3454,10 @@ module tb;
     garbage_random = 1'b1;
     drop_random = 1'b1;
     follow_random = 1'b1;
+    full_random = 1'b1;
     wait_cycles(length);
+    full_random = 1'b0;
+    rsp_full_d <= '0;
     issue_random = 1'b0;
     fwd_random = 1'b0;
     garbage_random = 1'b0;
@@ -3466,6 +3529,7 @@ module tb;
         "grantack_before_data": `RUN_CASE(case_grantack_before_data())
         "release_by_event": `RUN_CASE(case_release_by_event())
         "p1_hold": `RUN_CASE(case_p1_hold())
+        "full_core_replay": `RUN_CASE(case_full_core_replay())
         "reset_in_p1": `RUN_CASE(case_reset_in_p1())
         "snoop_data_race": `RUN_CASE(case_snoop_data_race())
         "poisoned_snoop": `RUN_CASE(case_poisoned_snoop())
@@ -3481,6 +3545,7 @@ module tb;
       `RUN_CASE(case_grantack_checks())
       `RUN_CASE(case_victim_upgrade())
       `RUN_CASE(case_wbb_wait())
+      `RUN_CASE(case_full_core_replay())
       `RUN_CASE(case_eight_cores())
       `RUN_CASE(case_forward_order())
       `RUN_CASE(case_forward_missing_owner())

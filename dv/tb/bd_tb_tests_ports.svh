@@ -1,0 +1,650 @@
+  // cycles are those of the edges that sample each event, so a transfer and a
+  // ready or register value compare directly
+
+  // first edge with a core REQ port ready since the last cache reset
+  bit ready_seen;
+  longint unsigned ready_rose;
+
+  always @(posedge clk) begin
+    if (!rst_n) ready_seen = 0;
+    else if (!ready_seen && |tb.core_req_ready) begin
+      ready_seen = 1;
+      ready_rose = cycle;
+    end
+  end
+
+  typedef struct {
+    longint unsigned at;
+    logic [APB_DATA_W-1:0] data;
+  } status_read_t;
+
+  status_read_t status_reads[$];
+  bit status_polling;
+  bit status_sampled[2];
+
+  // STATUS read back to back, each value with the edge that ends its access
+  task automatic poll_status();
+    while (status_polling) begin
+      logic [APB_DATA_W-1:0] data;
+      reg_read(REG_STATUS, data);
+      status_reads.push_back('{cycle, data});
+    end
+  endtask
+
+  // ClusterReset and ClusterResetAck
+  localparam int CLRESET_RESEND = 4096;
+
+  function automatic tb_msg_t reset_ack(epoch_t epoch);
+    tb_msg_t msg;
+    req_tag_t tag;
+    tag = '0;
+    tag.cluster = cluster_t'(DUT_NODE);
+    tag.epoch = epoch;
+    msg = make_msg(MSG_CLRESETACK, HOME_NODE, DUT_NODE, '0, tag);
+    msg.hdr.dst_epoch = epoch;
+    return msg;
+  endfunction
+
+  // ClusterResets of an earlier epoch are taken out of the fabric before they reach the home
+  function automatic void drop_held_resets();
+    for (int i = bag[HOME_NODE][VNET_RSP].size() - 1; i >= 0; i--)
+    if (bag[HOME_NODE][VNET_RSP][i].hdr.msg_type == MSG_CLRESET) bag[HOME_NODE][VNET_RSP].delete(i);
+  endfunction
+
+  int resets_from = 0;
+
+  // the nth ClusterReset since resets_from
+  function automatic int reset_sent(int nth);
+    int count;
+    count = 0;
+    for (int i = resets_from; i < dut_sent.size(); i++)
+    if (dut_sent[i].hdr.msg_type == MSG_CLRESET) begin
+      if (count == nth) return i;
+      count++;
+    end
+    return -1;
+  endfunction
+
+  task automatic wait_reset_sent(int nth, int limit);
+    for (int waited = 0; waited < limit && reset_sent(nth) < 0; waited++) @(posedge clk);
+    if (reset_sent(nth) < 0)
+      fail(test_name, $sformatf("ClusterReset %0d not sent within %0d cycles", nth + 1, limit));
+  endtask
+
+  // the ack is put on the port at a falling edge, so the fabric shows it from the next edge
+  task automatic send_reset_ack(epoch_t epoch, output longint unsigned taken);
+    int acks_before;
+    acks_before = received(MSG_CLRESETACK);
+    @(negedge clk);
+    fabric_inject(reset_ack(epoch));
+    for (int waited = 0; waited < 50 && received(MSG_CLRESETACK) == acks_before; waited++)
+      @(posedge clk);
+    taken = 0;
+    if (received(MSG_CLRESETACK) == acks_before) fail(test_name, "the ClusterResetAck was not taken");
+    else taken = dut_received_cycle[last_received(MSG_CLRESETACK, '0)];
+  endtask
+
+  // An ack taken in cycle t opens the REQ ports and sets PORTS_OPEN in cycle t + 2. STATUS is
+  // read every other cycle from lag cycles before the ack, so two lags see both cycles.
+  task automatic ack_opens_ports(epoch_t epoch, int lag);
+    longint unsigned taken;
+    int index;
+    wait_reset_sent(0, SWEEP_CYCLES + 200);
+    index = reset_sent(0);
+    if (index >= 0)
+      expect_that(dut_sent[index].hdr.dst_epoch == epoch, $sformatf(
+                  "ClusterReset with epoch %0d, expected %0d", dut_sent[index].hdr.dst_epoch, epoch));
+    cycles(20);
+    expect_that(!ready_seen, "REQ ports open before any ClusterResetAck");
+    status_reads.delete();
+    status_polling = 1;
+    taken = 0;
+    fork
+      poll_status();
+      begin
+        cycles(lag);
+        send_reset_ack(epoch, taken);
+        cycles(12);
+        status_polling = 0;
+      end
+    join
+    $display("epoch %0d: ClusterResetAck taken at cycle %0d, REQ ports ready from %0d", epoch, taken,
+             ready_seen ? ready_rose : 0);
+    expect_that(ready_seen && ready_rose == taken + 2, $sformatf(
+                "ClusterResetAck taken at cycle %0d, REQ ports ready from %0d, expected %0d", taken,
+                ready_seen ? ready_rose : 0, taken + 2));
+    foreach (status_reads[i]) begin
+      bit open;
+      open = status_reads[i].data[1];
+      expect_that(open == (status_reads[i].at >= taken + 2), $sformatf(
+                  "PORTS_OPEN %0d at cycle %0d, ClusterResetAck taken at cycle %0d", open,
+                  status_reads[i].at, taken));
+      if (status_reads[i].at == taken + 1) status_sampled[0] = 1;
+      if (status_reads[i].at == taken + 2) status_sampled[1] = 1;
+    end
+  endtask
+
+  // The home never answers the ClusterReset, so each ack comes from the test. The ack of the
+  // last reset arrives while the resend waits on a stalled RSP port.
+  task automatic test_reset_ack_resend();
+    line_addr_t lines[$];
+    longint unsigned first;
+    longint unsigned offered;
+    longint unsigned taken;
+    longint unsigned resent;
+    int index;
+    quiet_channels();
+    hold_message(MSG_CLRESET, DUT_NODE, '0, 1, HOLD_FOREVER, -1);
+
+    // ordinary acks after a power-on reset and a cache reset
+    power_on_release();
+    ack_opens_ports(2'd0, 6);
+    drop_held_resets();
+    resets_from = dut_sent.size();
+    cache_reset_release();
+    ack_opens_ports(2'd1, 7);
+    drop_held_resets();
+    expect_that(status_sampled[0] && status_sampled[1],
+                "STATUS was not read in both cycles after the ClusterResetAck");
+
+    // the ack meets a resend that waits for the port
+    resets_from = dut_sent.size();
+    cache_reset_release();
+    wait_reset_sent(0, SWEEP_CYCLES + 200);
+    first = dut_sent_cycle[reset_sent(0)];
+    while (cycle < first + CLRESET_RESEND - 64) @(posedge clk);
+    out_hold[VNET_RSP] = 1;
+    for (int c = 0; c < 4; c++) begin
+      lines.push_back(line_at(c, 44, 'hE40 + c));
+      core_do(c, CMD_STORE, lines[c]);
+    end
+    l1_eager = 1;
+    for (int waited = 0; waited < 400 && !tb.fab_rsp_out_valid; waited++) @(posedge clk);
+    offered = cycle;
+    expect_that(tb.fab_rsp_out_valid, "no resend of the ClusterReset offered");
+    cycles(10);
+    send_reset_ack(2'd2, taken);
+    for (int waited = 0; waited < 300; waited++) begin
+      @(posedge clk);
+      if (ready_seen) break;
+    end
+    expect_that(!ready_seen, $sformatf(
+                "REQ ports ready at cycle %0d, ClusterResetAck taken at %0d, resend offered at %0d and still waiting",
+                ready_rose, taken, offered));
+    begin
+      logic [APB_DATA_W-1:0] data;
+      reg_read(REG_STATUS, data);
+      expect_that(!data[1], $sformatf("STATUS %h at cycle %0d while the resend waits", data, cycle));
+    end
+    expect_that(reset_sent(1) < 0, "the resend left while the RSP port was held");
+    out_hold[VNET_RSP] = 0;
+    wait_reset_sent(1, 50);
+    stop_holding(MSG_CLRESET, DUT_NODE);
+    void'(release_from(MSG_CLRESET, DUT_NODE, HOME_NODE, '0, 1));
+    for (int waited = 0; waited < 50 && !ready_seen; waited++) @(posedge clk);
+    index = reset_sent(1);
+    resent = index < 0 ? 0 : dut_sent_cycle[index];
+    $display("resend offered at %0d, ClusterResetAck taken at %0d, resend taken at %0d, REQ ports ready from %0d",
+             offered, taken, resent, ready_seen ? ready_rose : 0);
+    expect_that(ready_seen && ready_rose > resent && ready_rose <= resent + 4, $sformatf(
+                "REQ ports ready from %0d, resend taken at %0d", ready_seen ? ready_rose : 0, resent));
+    l1_eager = 0;
+
+    // the cluster works at epoch 2
+    wait_cores();
+    foreach (lines[i]) remote_do(i % NUM_REMOTE, CMD_LOAD, lines[i]);
+    wait_quiet();
+    expect_epoch(2'd2, "after the resend");
+  endtask
+
+  // Messages about a line wait for the Unblock of its grant
+  task automatic test_unblock_order();
+    line_addr_t line;
+    int mark;
+    int unblock;
+    longint unsigned data_at;
+    quiet_channels();
+    power_on();
+    line = line_at(1, 30, 'hE00);
+    remote_run(0, CMD_LOAD, line);
+    remote_run(1, CMD_LOAD, line);
+    wait_quiet();
+    mark = dut_sent.size();
+
+    // the Unblock of core 0's fill waits on the RSP port while core 1 asks for the line
+    core_do(0, CMD_LOAD, line);
+    wait_for_sent(MSG_GETS, line, 1, 200);
+    out_hold[VNET_RSP] = 1;
+    wait_received(MSG_DATA, line, 400);
+    data_at = received_cycle(MSG_DATA, line);
+    wait_core(0);
+    core_do(1, CMD_STORE, line);
+    cycles(300);
+    begin
+      fab_msg_t waiting;
+      waiting = tb.fab_rsp_out_msg;
+      expect_that(tb.fab_rsp_out_valid && waiting.hdr.msg_type == MSG_UNBLOCK &&
+                      waiting.hdr.addr == line, "the Unblock is not waiting on the RSP port");
+    end
+    for (int i = mark; i < dut_sent.size(); i++)
+      expect_that(dut_sent[i].hdr.addr != line || dut_sent[i].hdr.msg_type == MSG_GETS, $sformatf(
+                  "%s sent at cycle %0d, the Data taken at %0d and its Unblock still waiting",
+                  msg_text(dut_sent[i]), dut_sent_cycle[i], data_at));
+    out_hold[VNET_RSP] = 0;
+    wait_core(1);
+    wait_quiet();
+
+    unblock = sent_index(MSG_UNBLOCK, line, mark);
+    expect_that(unblock >= 0, "no Unblock for the fill");
+    expect_that(last_op(1) == RSP_DATAM, $sformatf("l1_1 got %s", last_op(1).name()));
+    expect_that(last_sent(MSG_GETX, line) > unblock, "no GetX after the Unblock");
+    remote_do(0, CMD_LOAD, line);
+    wait_quiet();
+  endtask
+
+  // random traffic with every outbound port stalled in stretches, over a set that overflows
+  task automatic test_unblock_order_random();
+    out_stretch_pct = 3;
+    out_stretch_max = 120;
+    l1_evict_pct = 15;
+    build_pool(pool_size, pool_conflict);
+    power_on();
+    run_random(40);
+    out_stretch_pct = 0;
+    read_back_pool();
+  endtask
+
+  // A hit may take the no-load hit latency of the requirements (8 cycles) plus one bank pass
+  // for each request of the closed core that can be ahead of it (one per ID).
+  localparam int HIT_BOUND = 8 + (1 << TXN_ID_W);
+
+  // A replay may also take the three cycles from a GrantAck to its lock's release and the
+  // waiter's pass in P0 (cycles 127 to 130 of the remote read budget in doc/design.rst).
+  localparam int REPLAY_BOUND = HIT_BOUND + 3;
+  localparam int SLOW_BANK = 2;
+  localparam int CLOSED_CYCLES = 1500;
+
+  // lines the cluster holds in S beside another cluster, with no L1 copy
+  task automatic make_shared(line_addr_t lines[$]);
+    make_resident(lines, 5);
+    foreach (lines[i]) remote_do(i % NUM_REMOTE, CMD_LOAD, lines[i]);
+    wait_quiet();
+  endtask
+
+  // core 0 stops taking responses and sends a read hit on every ID to the bank
+  task automatic close_core(line_addr_t reads[$]);
+    rsp_hold[0] = 1;
+    foreach (reads[i]) core_do(0, CMD_LOAD, reads[i]);
+    for (int waited = 0; waited < 200; waited++) begin
+      int taken;
+      @(posedge clk);
+      taken = 0;
+      foreach (reads[i]) if (seen_index(SEEN_CORE_REQ, 0, reads[i]) >= 0) taken++;
+      if (taken == reads.size()) break;
+    end
+    cycles(30);
+  endtask
+
+  // the first beat of a core's response for a line at or after a cycle, or -1
+  task automatic wait_first_beat(int core, line_addr_t addr, longint unsigned from, int limit,
+                                 output int at);
+    at = -1;
+    for (int waited = 0; waited < limit && at < 0; waited++) begin
+      @(posedge clk);
+      at = seen_cycle(SEEN_CORE_DATA, core, addr, from);
+    end
+  endtask
+
+  task automatic open_core(line_addr_t reads[$]);
+    rsp_hold[0] = 0;
+    wait_cores();
+    foreach (reads[i]) core_do(0, CMD_EVICT, reads[i]);
+    wait_quiet();
+  endtask
+
+  // A core that holds its response port closed must not stop another core's hits in the same
+  // bank, whether they arrive fresh or replay after a line lock.
+  task automatic test_slow_core_bank();
+    line_addr_t reads[$];
+    line_addr_t hit;
+    line_addr_t locked;
+    longint unsigned asked;
+    int released;
+    int taken;
+    int beat;
+    line_addr_t others[$];
+    quiet_channels();
+    power_on();
+    port_watch = 1;
+    for (int i = 0; i < (1 << TXN_ID_W); i++) reads.push_back(line_at(SLOW_BANK, 20 + i, 'hF00 + i));
+    hit = line_at(SLOW_BANK, 30, 'hF10);
+    locked = line_at(SLOW_BANK, 31, 'hF11);
+    others = '{hit, locked};
+    make_shared(reads);
+    make_shared(others);
+
+    // a fresh hit of core 1
+    close_core(reads);
+    asked = cycle;
+    core_do(1, CMD_LOAD, hit);
+    wait_first_beat(1, hit, asked, CLOSED_CYCLES, beat);
+    taken = seen_cycle(SEEN_CORE_REQ, 1, hit, asked);
+    $display("core 1 hit: request taken at %0d, first beat at %0d, core 0 closed", taken, beat);
+    expect_that(beat >= 0 && beat - taken <= HIT_BOUND, $sformatf(
+                "core 1's hit on %s taken at cycle %0d not answered within %0d cycles while core 0 holds %0d reads of bank %0d with its RSP port closed (first beat %0s)",
+                hex_addr(hit), taken, HIT_BOUND, reads.size(), SLOW_BANK,
+                beat < 0 ? $sformatf("not within %0d cycles", CLOSED_CYCLES) :
+                    $sformatf("at cycle %0d", beat)));
+    open_core(reads);
+    core_run(1, CMD_EVICT, hit);
+
+    // a hit of core 1 that waits on core 2's line lock and replays once it is released
+    srsp_hold[2] = 1;
+    core_do(2, CMD_LOAD, locked);
+    for (int waited = 0; waited < 200 && get_state(2, locked) == CL_I; waited++) @(posedge clk);
+    expect_that(get_state(2, locked) != CL_I, "core 2 did not get the line it locks");
+    close_core(reads);
+    asked = cycle;
+    core_do(1, CMD_LOAD, locked);
+    cycles(40);
+    expect_that(seen_cycle(SEEN_CORE_DATA, 1, locked, asked) < 0,
+                "core 1 was answered before core 2's GrantAck");
+    srsp_hold[2] = 0;
+    for (int waited = 0; waited < 100 && seen_cycle(SEEN_GRANTACK, 2, locked) < 0; waited++)
+      @(posedge clk);
+    released = seen_cycle(SEEN_GRANTACK, 2, locked);
+    wait_first_beat(1, locked, asked, CLOSED_CYCLES, beat);
+    $display("core 1 replay: GrantAck of core 2 taken at %0d, first beat at %0d, core 0 closed",
+             released, beat);
+    expect_that(beat >= 0 && released >= 0 && beat - released <= REPLAY_BOUND, $sformatf(
+                "core 1's hit on %s not answered within %0d cycles of the GrantAck that releases its lock, taken at cycle %0d, while core 0 holds %0d reads of bank %0d with its RSP port closed (first beat %0s)",
+                hex_addr(locked), REPLAY_BOUND, released, reads.size(), SLOW_BANK,
+                beat < 0 ? $sformatf("not within %0d cycles", CLOSED_CYCLES) :
+                    $sformatf("at cycle %0d", beat)));
+    open_core(reads);
+    wait_quiet();
+    foreach (reads[i]) remote_do(i % NUM_REMOTE, CMD_LOAD, reads[i]);
+    wait_quiet();
+  endtask
+
+  // one report of each source that a message at the ports can raise, by LOG_DATA0.SOURCE
+  typedef enum int {
+    REPORT_FABRIC,
+    REPORT_CORE,
+    REPORT_TRACKER,
+    REPORT_RAC,
+    REPORT_FWD,
+    REPORT_WBB,
+    REPORT_ECC,
+    NUM_REPORTS
+  } report_e;
+
+  localparam syndrome_e REPORT_SYNDROME[NUM_REPORTS] = '{
+      SYN_BAD_TYPE,
+      SYN_REQ_OPCODE,
+      SYN_GRANTACK_NONE,
+      SYN_NO_ENTRY,
+      SYN_SEQ_WINDOW,
+      SYN_NO_ENTRY,
+      SYN_ECC_CORRECTED
+  };
+
+  localparam int ECC_READER = 7;
+
+  line_addr_t report_line;
+  line_addr_t ecc_line;
+
+  function automatic req_tag_t own_tag(int entry);
+    req_tag_t tag;
+    tag = '0;
+    tag.cluster = cluster_t'(DUT_NODE);
+    tag.epoch = dut_epoch;
+    tag.entry = RAC_W'(entry);
+    return tag;
+  endfunction
+
+  // the undefined type goes on the port that the other report does not use
+  function automatic void raise_report(report_e kind, vnet_e fabric_port);
+    tb_msg_t msg;
+    raw_core_t raw;
+    case (kind)
+      REPORT_FABRIC: begin
+        msg = make_msg(MSG_NACK, HOME_NODE, DUT_NODE, report_line, own_tag(7));
+        msg.hdr.msg_type = msg_type_e'(5'd7);
+        msg.vnet = fabric_port;
+        fabric_inject(msg);
+      end
+      REPORT_CORE: begin
+        raw = '{srsp: 0, op: 2'd3, id: txn_id_t'(6), tag: '0, addr: report_line};
+        l1_raw[5].push_back(raw);
+      end
+      REPORT_TRACKER: begin
+        raw = '{srsp: 1, op: SRSP_GRANTACK, id: txn_id_t'(2), tag: '0, addr: report_line};
+        l1_raw[6].push_back(raw);
+      end
+      REPORT_RAC: begin
+        msg = make_msg(MSG_DATA, HOME_NODE, DUT_NODE, report_line, own_tag(40));
+        msg.hdr.grant = GRANT_S;
+        msg.data = make_line(report_line, 0);
+        fabric_inject(msg);
+      end
+      REPORT_FWD: begin
+        req_tag_t tag;
+        tag = '0;
+        tag.cluster = 3'd1;
+        msg = make_msg(MSG_FWDGETS, HOME_NODE, DUT_NODE, report_line, tag);
+        msg.hdr.seq = SEQ_W'(200);
+        msg.hdr.dst_epoch = dut_epoch;
+        fabric_inject(msg);
+      end
+      REPORT_WBB: begin
+        msg = make_msg(MSG_WBACK, HOME_NODE, DUT_NODE, report_line, own_tag(3));
+        fabric_inject(msg);
+      end
+      default: core_do(ECC_READER, CMD_LOAD, ecc_line);
+    endcase
+  endfunction
+
+  function automatic vnet_e fabric_port_beside(report_e other);
+    return other inside {REPORT_WBB} ? VNET_FWD : VNET_RSP;
+  endfunction
+
+  // empty log, counters, overflow and interrupt status, and the ECC line out of its reader's L1
+  task automatic clear_log();
+    logic [APB_DATA_W-1:0] status;
+    wait_core(ECC_READER);
+    if (get_state(ECC_READER, ecc_line) != CL_I) core_run(ECC_READER, CMD_EVICT, ecc_line);
+    reg_read(REG_LOG_STATUS, status);
+    repeat (int'(status[4:0])) reg_write(REG_LOG_POP, 32'h1);
+    reg_write(REG_CNT_CLEAR, 32'h1FF);
+    reg_write(REG_IRQ_STATUS, 32'hFF);
+    reg_expect(REG_LOG_STATUS, '0, "LOG_STATUS after the clear");
+    expect_that(!irq, "irq still asserted after the clear");
+  endtask
+
+  // cycles from a report's message at the port to the interrupt it raises
+  task automatic report_delay(report_e kind, vnet_e fabric_port, output int delay);
+    longint unsigned start;
+    logic [APB_DATA_W-1:0] data;
+    clear_log();
+    @(negedge clk);
+    raise_report(kind, fabric_port);
+    start = cycle;
+    delay = -1;
+    for (int waited = 0; waited < 60 && delay < 0; waited++) begin
+      @(posedge clk);
+      if (irq) delay = int'(cycle - start);
+    end
+    cycles(20);
+    reg_read(REG_LOG_STATUS, data);
+    expect_that(data == 32'h1, $sformatf("LOG_STATUS %h after one %s report", data, kind.name()));
+    reg_read(REG_LOG_DATA0, data);
+    expect_that(data[4:0] == REPORT_SYNDROME[kind] && int'(data[10:8]) == int'(kind), $sformatf(
+                "LOG_DATA0 %h after one %s report, expected syndrome %s source %0d", data,
+                kind.name(), REPORT_SYNDROME[kind].name(), int'(kind)));
+    expect_that(delay >= 0, $sformatf("no interrupt from a %s report", kind.name()));
+  endtask
+
+  // Two reports, the second message offset cycles after the first. Returns whether they met.
+  task automatic report_pair(report_e first, report_e second, int offset, output bit met);
+    logic [APB_DATA_W-1:0] status;
+    logic [APB_DATA_W-1:0] data;
+    report_e kept;
+    vnet_e port;
+    clear_log();
+    port = fabric_port_beside(first == REPORT_FABRIC ? second : first);
+    @(negedge clk);
+    if (offset >= 0) raise_report(first, port);
+    else raise_report(second, port);
+    repeat (offset >= 0 ? offset : -offset) @(negedge clk);
+    if (offset >= 0) raise_report(second, port);
+    else raise_report(first, port);
+    cycles(40);
+    reg_read(REG_LOG_STATUS, status);
+    met = status[4:0] == 5'd1 && status[31:16] == 16'd1;
+    expect_that(met || status == 32'h2, $sformatf(
+                "LOG_STATUS %h after a %s and a %s report %0d cycles apart", status, first.name(),
+                second.name(), offset));
+    if (!met) return;
+    kept = first < second ? first : second;
+    reg_read(REG_LOG_DATA0, data);
+    expect_that(int'(data[10:8]) == int'(kept) && data[4:0] == REPORT_SYNDROME[kept], $sformatf(
+                "LOG_DATA0 %h (source %0d, syndrome %0d) kept of a %s and a %s report in one cycle, expected source %0d",
+                data, data[10:8], data[4:0], first.name(), second.name(), int'(kept)));
+  endtask
+
+  localparam int MEET_SPREAD = 4;
+
+  // Every pair of sources is raised in one cycle, found around the offset at which their
+  // interrupts line up, and the log must keep the lower source.
+  task automatic test_log_same_cycle();
+    int delay[NUM_REPORTS][NUM_VNETS];
+    power_on();
+    quiet_channels();
+    report_line = line_at(1, 33, 'hF40);
+
+    // A single error is planted in a line that the cluster then shares with another cluster,
+    // so every read hit of the line reports it. FLIP 0 then disarms the other banks.
+    ecc_line = line_at(0, 34, 'hF48);
+    core_run(4, CMD_STORE, ecc_line);
+    reg_write(REG_ECC_INJECT, 32'h101);
+    core_run(4, CMD_EVICT, ecc_line);
+    reg_write(REG_ECC_INJECT, 32'h100);
+    remote_run(0, CMD_LOAD, ecc_line);
+    wait_quiet();
+    reg_write(REG_IRQ_ENABLE, 32'hFF);
+    for (int k = 0; k < NUM_REPORTS; k++) begin
+      report_e kind;
+      kind = report_e'(k);
+      report_delay(kind, VNET_RSP, delay[k][VNET_RSP]);
+      $display("%s: interrupt %0d cycles after the message", kind.name(), delay[k][VNET_RSP]);
+    end
+    report_delay(REPORT_FABRIC, VNET_FWD, delay[REPORT_FABRIC][VNET_FWD]);
+    for (int first = 0; first < NUM_REPORTS; first++)
+    for (int second = first + 1; second < NUM_REPORTS; second++) begin
+      int centre;
+      int meets;
+      vnet_e port;
+      report_e one;
+      report_e other;
+      one = report_e'(first);
+      other = report_e'(second);
+      port = fabric_port_beside(first == REPORT_FABRIC ? other : one);
+      centre = delay[first][first == REPORT_FABRIC ? port : VNET_RSP] - delay[second][VNET_RSP];
+      meets = 0;
+      for (int offset = centre - MEET_SPREAD; offset <= centre + MEET_SPREAD; offset++) begin
+        bit met;
+        report_pair(one, other, offset, met);
+        if (met) begin
+          meets++;
+          $display("%s and %s met with the second message %0d cycles after the first", one.name(),
+                   other.name(), offset);
+        end
+      end
+      expect_that(meets > 0, $sformatf("%s and %s never met, offsets %0d to %0d", one.name(),
+                                       other.name(), centre - MEET_SPREAD, centre + MEET_SPREAD));
+    end
+    clear_log();
+  endtask
+
+  // ESC_THRESHOLD goes from 0 to 15 around a read that the home Nacks, with the write's access
+  // phase swept over the cycles around the request. Attempts from ESC_THRESHOLD on are
+  // escalated, and a request once escalated stays so.
+  localparam int ESC_SWEEP = 26;
+
+  task automatic test_esc_threshold_write();
+    int window_seen;
+    quiet_channels();
+    power_on();
+    port_watch = 1;
+    window_seen = 0;
+    for (int delay = 0; delay < ESC_SWEEP; delay++) begin
+      line_addr_t line;
+      int mark;
+      int asked;
+      longint unsigned written;
+      int offset;
+      int gets[$];
+      line = line_at(3, 50 + delay, 'hF80 + delay);
+      reg_write(REG_ESC_THRESHOLD, 32'h0);
+
+      // another cluster keeps the line busy at the home
+      remote_unblock_delay = 400;
+      remote_do(1, CMD_STORE, line);
+      wait_home_busy(200);
+      cycles(3 * fabric_lat + 40);
+      remote_unblock_delay = 0;
+
+      mark = dut_sent.size();
+      written = 0;
+      fork
+        begin
+          @(negedge clk);
+          cycles(8);
+          core_do(6, CMD_LOAD, line);
+        end
+        begin
+          cycles(delay);
+          reg_write(REG_ESC_THRESHOLD, 32'hF);
+          written = cycle;
+        end
+      join
+      wait_core(6);
+      wait_quiet();
+      asked = seen_cycle(SEEN_CORE_REQ, 6, line);
+      offset = int'(written) - asked;
+      for (int i = mark; i < dut_sent.size(); i++)
+      if (dut_sent[i].hdr.msg_type == MSG_GETS && dut_sent[i].hdr.addr == line) gets.push_back(i);
+      $display("ESC_THRESHOLD written %0d cycles after the RdS: %0d attempts, escalated %s",
+               offset, gets.size(), escalated_text(gets));
+      expect_that(gets.size() >= 2, $sformatf(
+                  "write %0d cycles after the RdS: %0d GetS for %s, expected a retry", offset,
+                  gets.size(), hex_addr(line)));
+      if (gets.size() == 0) continue;
+      if (offset <= 0)
+        expect_that(!dut_sent[gets[0]].hdr.tag.escalated, $sformatf(
+                    "write %0d cycles after the RdS: attempt 0 escalated with ESC_THRESHOLD 15",
+                    offset));
+      if (dut_sent_cycle[gets[0]] < written)
+        expect_that(dut_sent[gets[0]].hdr.tag.escalated, $sformatf(
+                    "write %0d cycles after the RdS: attempt 0, sent at cycle %0d with ESC_THRESHOLD 0, not escalated",
+                    offset, dut_sent_cycle[gets[0]]));
+      else if (offset > 0) window_seen++;
+      for (int k = 1; k < gets.size(); k++)
+        expect_that(!dut_sent[gets[k-1]].hdr.tag.escalated || dut_sent[gets[k]].hdr.tag.escalated,
+                    $sformatf(
+                    "write %0d cycles after the RdS (cycle %0d): %s at cycle %0d follows the escalated attempt %0d",
+                    offset, written, msg_text(dut_sent[gets[k]]), dut_sent_cycle[gets[k]],
+                    dut_sent[gets[k-1]].hdr.tag.attempt));
+      remote_do(0, CMD_LOAD, line);
+      wait_quiet();
+    end
+    expect_that(window_seen > 0, "no write fell between the RdS and its GetS");
+  endtask
+
+  function automatic string escalated_text(int gets[$]);
+    string text;
+    text = "";
+    foreach (gets[i]) text = {text, dut_sent[gets[i]].hdr.tag.escalated ? "1" : "0"};
+    return text;
+  endfunction

@@ -75,6 +75,12 @@ foreach folder $includes {
 foreach name $defines {
   lappend options -define $name
 }
+# modules left as instances, such as the units under the top's own glue
+if {[info exists ::env(SYNTH_BLACKBOX)]} {
+  foreach name $::env(SYNTH_BLACKBOX) {
+    lappend options -blackbox $name
+  }
+}
 if {[info exists ::env(SYNTH_PARAMS)]} {
   foreach value $::env(SYNTH_PARAMS) {
     lappend options -parameter $value

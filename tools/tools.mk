@@ -21,8 +21,10 @@ SYNTH_SUMMARY = $(PYTHON) tools/synth_summary.py
 
 # layout under OpenROAD-flow-scripts
 PNR_TOOL = laypnr
+# hook that gives the port clock the latency of the tree
+PNR_PORT_CLOCKS = $(abspath tools/pnr_ports.tcl)
 PNR_FLOW_ARGS = OPENROAD_EXE=$(shell command -v laypnr) \
-	PRE_FLOORPLAN_TCL=$(abspath tools/pnr_ports.tcl)
+	PRE_FLOORPLAN_TCL=$(PNR_PORT_CLOCKS)
 PNR_THREADS ?= 3
 
 # equivalence of a netlist with its RTL

@@ -21,3 +21,19 @@ set_input_delay -clock clk_ports -max $port_max $inputs
 set_input_delay -clock clk_ports -min $port_min $inputs
 set_output_delay -clock clk_ports -max $port_max $outputs
 set_output_delay -clock clk_ports -min $port_min $outputs
+
+# port drive and load
+# Every input is driven by the smallest buffer that the layout may use, whose
+# own input switches in 40 ps. Every output drives 50 um of signal wire
+# (0.173 fF/um in the platform's RC settings) and two flop inputs of 0.5 fF.
+# The wire is also the estimate of each net of the top between two units.
+set port_driver BUFx2_ASAP7_75t_R
+set port_driver_slew 40
+set port_wire [expr {50 * 0.173}]
+set port_load [expr {$port_wire + 2 * 0.5}]
+set clock_slew 20
+
+set_driving_cell -lib_cell $port_driver -pin Y \
+  -input_transition_rise $port_driver_slew -input_transition_fall $port_driver_slew $inputs
+set_input_transition $clock_slew [get_ports clk]
+set_load -pin_load $port_load $outputs

@@ -77,10 +77,10 @@ NO_THROUGH_PATHS := bd_tracker bd_snp_data
 
 # $(1) top, $(2) file list, $(3) folder, $(4) "any" to pass a missed clock or
 # a forbidden path from input to output, or "parts" to pass any summary,
-# $(5) modules kept whole
+# $(5) modules kept whole, $(6) modules left as black boxes
 synthesize = @echo "synthesis of $(1) from $(2) in $(3)"; mkdir -p $(3) && \
 	SYNTH_TOP=$(1) SYNTH_FILES=$(2) SYNTH_OUT=$(3) SYNTH_SDC=$(SYN_SDC) \
-	SYNTH_PARAMS='$(PARAMS_$(1))' SYNTH_KEEP='$(5)' \
+	SYNTH_PARAMS='$(PARAMS_$(1))' SYNTH_KEEP='$(5)' SYNTH_BLACKBOX='$(6)' \
 	SYNTH_LIBS='$(ASAP7_WC_LIBS)' SYNTH_MACRO_LIBS='$(MACRO_LIBS)' \
 	SYNTH_LEFS='$(ASAP7_TECH_LEF) $(ASAP7_SC_LEF) $(MACRO_LEFS)' \
 	SYNTH_RC_FILE=$(ASAP7_RC) SYNTH_DONT_USE='$(ASAP7_DONT_USE)' \
@@ -130,6 +130,49 @@ signoff-%:
 	$(call layout,$*) run RUN_SCRIPT=$(abspath syn/pnr/report.tcl) RUN_LOG_NAME_STEM=signoff \
 		> $(PNR_BUILD)/$*/signoff.log 2>&1; \
 	status=$$?; sed -n '/^corner /,$$p' $(PNR_BUILD)/$*/signoff.log | grep -v '^\[WARNING'; \
+	exit $$status
+
+# timing of the assembled block, outside CI like the layouts
+# The top's own glue is synthesized with every unit as a black box, and each
+# unit comes from its routed netlist and parasitics. bd_bank stands for all four
+# banks, so the block has 15 unit instances. ASSEMBLED_SIGNOFF=0 is an estimate
+# with an ideal clock, which takes a unit's synthesis where it has no layout.
+GLUE_BUILD := $(SYN_BUILD)/glue
+ASSEMBLED_SIGNOFF ?= 1
+ASSEMBLED_INSTANCES := 15
+# worst ends between units that the pairs of units are read from
+ASSEMBLED_PATHS ?= 2000
+routed_parasitics = $(PNR_BUILD)/$(1)/results/asap7/$(1)/base/6_final.spef
+routed = $(or $(filter 1,$(ASSEMBLED_SIGNOFF)),$(and $(wildcard $(call routed_netlist,$(1))),$(wildcard $(call routed_parasitics,$(1)))))
+assembled_netlist = $(abspath $(if $(call routed,$(1)),$(call routed_netlist,$(1)),$(SYN_BUILD)/$(1)/$(1).v))
+assembled_parasitics = $(1) $(if $(call routed,$(1)),$(abspath $(call routed_parasitics,$(1))),-)
+assembled_files = $(foreach unit,$(UNITS),$(call assembled_netlist,$(unit)) \
+	$(filter-out -,$(lastword $(call assembled_parasitics,$(unit)))))
+assembled_missing = $(filter-out $(wildcard $(assembled_files)),$(assembled_files))
+
+.PHONY: synth-glue timing-assembled
+
+# The timer's netlist reader takes no parameters on instances, so they are
+# dropped from the glue. BANK sets only the constant bank bits of the bank's
+# P2 addresses.
+synth-glue:
+	$(call synthesize,bd_l2,$(RTL_FULL),$(GLUE_BUILD),parts,,$(UNITS))
+	sed -E 's/^(\s+[A-Za-z_][A-Za-z0-9_]*) #\(.*\) (\S+\s+\()$$/\1 \2/' $(GLUE_BUILD)/bd_l2.v > $(GLUE_BUILD)/glue.v
+	@! grep -n ' #(' $(GLUE_BUILD)/glue.v
+
+timing-assembled: synth-glue
+	$(if $(assembled_missing),@echo "assembled timing failed: no $(assembled_missing)"; exit 1)
+	mkdir -p $(PNR_BUILD)/bd_l2
+	$(call layout,bd_l2) run RUN_SCRIPT=$(abspath syn/pnr/assembled.tcl) RUN_LOG_NAME_STEM=assembled \
+		ASSEMBLED_SIGNOFF=$(ASSEMBLED_SIGNOFF) ASSEMBLED_OUT=$(abspath $(PNR_BUILD)/bd_l2/assembled) \
+		ASSEMBLED_TOP_NETLIST=$(abspath $(GLUE_BUILD)/glue.v) ASSEMBLED_INSTANCES=$(ASSEMBLED_INSTANCES) \
+		ASSEMBLED_PATHS=$(ASSEMBLED_PATHS) \
+		ASSEMBLED_NETLISTS='$(foreach unit,$(UNITS),$(call assembled_netlist,$(unit)))' \
+		ASSEMBLED_PARASITICS='$(foreach unit,$(UNITS),$(call assembled_parasitics,$(unit)))' \
+		ASSEMBLED_PORT_CLOCKS=$(PNR_PORT_CLOCKS) \
+		> $(PNR_BUILD)/bd_l2/assembled.log 2>&1; \
+	status=$$?; sed -n '/^units /,$$p' $(PNR_BUILD)/bd_l2/assembled.log | grep -v '^\[WARNING'; \
+	[ $$status -eq 0 ] || tail -n 20 $(PNR_BUILD)/bd_l2/assembled.log; \
 	exit $$status
 
 # equivalence of each unit's synthesized and routed netlists with its RTL

@@ -1095,17 +1095,20 @@ build are these, by the synthesis estimate of the layout
 
    * - Path
      - Slack
-   * - a tracker entry through a bank's P1 lookup and slot request to the
-       egress's slot state
-     - +33 ps
+   * - the address of a tracker lookup through the locked ways of a bank's
+       P1 victim choice to the bank's P2 victim address
+     - +89 ps
+   * - a bank's P1 pass register to its P2 victim entry
+     - +90 ps
    * - ``fab_dat_in_msg`` to the fabric in's DAT syndrome register
-     - +63 ps
-   * - ``rst_n`` to ``apb_prdata``
-     - +74 ps
+     - +104 ps
 
 No path runs through the tracker or the snoop data buffer from an input port
-to an output port, so their layouts, which take the port budgets of the
-constraints on both sides, time every path that crosses them in two halves.
+to an output port. Every unit's layout takes the port budgets of the
+constraints at its own ports and signs off only the paths within the unit.
+A path from one unit to another is timed whole only by the timing of the
+assembled block (``make timing-assembled``), which is described in
+``synthesis.rst`` with its results.
 
 A data line that the RAC writes can have its beat 0 on the core port in the
 same cycle, so the RAC decides that write from registers only. The direct

@@ -70,6 +70,15 @@ Make targets
    * - ``make signoff-UNIT``
      - the sign-off report of a finished layout, again
      - ``build/pnr/UNIT/signoff.log``
+   * - ``make synth-glue``
+     - synthesis of ``bd_l2`` with every unit left as a black box, which
+       gives the top's own glue
+     - ``build/syn/glue``
+   * - ``make timing-assembled``
+     - timing of the assembled block from the glue and every unit's routed
+       netlist and parasitics, at both corners
+       (``ASSEMBLED_SIGNOFF=0`` for an estimate that is not sign-off)
+     - ``build/pnr/bd_l2/assembled.log``, ``build/pnr/bd_l2/assembled``
    * - ``make equiv``
      - synthesis of each unit in ``EQ_UNITS`` and equivalence of its
        netlist with its RTL (``make equiv-synth-UNIT`` for one;
@@ -126,6 +135,14 @@ unit. It holds no false path, multicycle path or other exception.
      - 781 ps maximum, 0 ps minimum, on every input but ``clk``
    * - output delay
      - 781 ps maximum, 0 ps minimum, on every output
+   * - driving cell
+     - ``BUFx2_ASAP7_75t_R``, with an input transition of 40 ps, on every
+       input but ``clk``
+   * - input transition of ``clk``
+     - 20 ps
+   * - load
+     - 9.65 fF on every output: 50 um of signal wire (8.65 fF) and two
+       flop inputs of 0.5 fF each
 
 Every neighbour of the block (the cores, the fabric and the APB master)
 registers its side of each port and sits on the same balanced clock tree.
@@ -136,6 +153,23 @@ no clock-to-output delay. The resets (``rst_n``, ``apb_rst_n``, ``por_n``)
 are synchronous and timed like any other input. A unit laid out alone has
 the same budgets at its own ports, so it has 40% of the cycle for a path
 from port to port.
+
+The driving cell is the smallest buffer that synthesis and layout may use,
+and the one that the platform's own synthesis settings drive inputs with.
+Its input transition of 40 ps is a point of the library's tables (5 to
+320 ps), chosen and not measured. The wire of the load is 50 um at the
+platform's signal wire capacitance of 0.173 fF/um (``setRC.tcl``), and the
+D input of ``DFFHQNx1_ASAP7_75t_R`` takes 0.52 fF. The clock edge of 20 ps
+stands for a strong clock driver above the block. These figures hold for
+the block's ports and for the ports of every unit alike.
+
+Between two units the budgets do not add up. A register-to-register path
+from unit A to unit B is given 1,823 ps inside A and 1,823 ps inside B, 140%
+of the cycle, and both layouts can pass while the path misses the clock.
+The unit layouts therefore sign off only the paths within each unit and
+those to and from the block's own ports. Every path that crosses from one
+unit to another is timed whole by ``make timing-assembled`` (see Assembled
+timing), which is the sign-off of 384 MHz for the block.
 
 ``bd_tracker`` and the snoop data buffer ``bd_snp_data`` must have no path
 from an input port to an output port. Such a path has only the 40% of the
@@ -300,6 +334,69 @@ register, and the result passes the bank arbiter and the request mux to
 that the two port budgets leave, so the status groups are packed round the
 bank request outputs.
 
+Assembled timing
+----------------
+
+``make timing-assembled`` times the block as it is assembled from the unit
+layouts, with ``syn/pnr/assembled.tcl``. It reads the top's own glue, each
+unit's routed netlist under its instance, and the parasitics that the
+unit's final report extracted. The glue comes from ``make synth-glue``,
+which synthesizes ``bd_l2`` with every unit as a black box. It holds 38
+AND gates, which keep the valid and ready signals of the core and fabric
+ports low in reset, a tie cell, and 49,073 nets, of which some 41,000 run
+between units. Each corner is timed in a mode of its own with the
+constraints of ``syn/bd_l2.sdc``, as in the layouts. The layouts extract
+with one set of rules for both corners, so one parasitics file of each unit
+serves both, as it does in ``syn/pnr/report.tcl``.
+
+The clock is propagated from the port ``clk`` through each unit's own tree,
+so the skew between the trees of two units counts in setup and in hold. The
+clock reaches the ``clk`` pin of every unit at the same time, with the edge
+of the constraints, because the top has no clock tree of its own yet. The
+port clock takes the latency of the assembled trees, by the same hook as in
+the layouts.
+
+The top's wiring is estimated, not laid out. Every net of the top but the
+clock gets 8.65 fF, the 50 um of signal wire of the port load in the
+constraints, on top of the wire that the units' parasitics give it on both
+sides of the border. The whole net is then one lumped capacitance, so the
+resistance of the top wire and of the units' stretches next to their pins
+is not counted. The timer reports the loads of a unit's input nets as not
+joined to their drivers, since their driver lies in another unit's file. A
+top net longer than 50 um, which will need repeaters, adds delay that this
+estimate does not show.
+
+``bd_bank`` is laid out for ``BANK`` 0, and its routed netlist stands for
+all four banks. ``BANK`` sets only the two bank bits of the P2 victim and way
+addresses. These are constant in every bank, so the four netlists differ
+only in those constant bits, on which no path is timed. The glue's
+parameters are dropped, since the timer's netlist reader takes none.
+
+The target fails on negative setup or hold slack at either corner on any
+path of the block, within a unit, between units or at the block's ports. It
+also fails on a unit without its routed netlist or parasitics, on a link
+that leaves a cell or unit unresolved, on a count of unit instances other
+than 15, on a slack that is not a number and on a corner without a path
+between units. It prints the worst and total negative slack of each corner,
+the worst path of each pair of units among the 2,000 worst ends of paths
+between units (``ASSEMBLED_PATHS``), and the worst path whole. The reports
+in ``build/pnr/bd_l2/assembled`` list the 200 worst paths of each corner
+and check, and the worst path between units in full.
+
+With ``ASSEMBLED_SIGNOFF=0`` the target gives an estimate that is not
+sign-off. A unit with a layout is taken from its routed netlist and
+parasitics, and one without from its synthesis, without wires. The clock is
+ideal, so the skew between trees is not timed, and the target says so in
+its output.
+
+Budgets for each port between units, taken from the arrival times of the
+flat synthesis so that the two sides add up to the cycle, were not chosen.
+They would need a figure for each end of some 41,000 nets, which
+the flat synthesis sets with logic that it optimises across the unit
+borders, and a unit layout could still meet its own budgets while the
+assembled path misses. The assembled timing answers for the routed units
+themselves.
+
 Synthesis results
 -----------------
 
@@ -318,10 +415,10 @@ from ``make synth-unit UNIT=...`` for the units.
      - Slack (ps)
      - Target
    * - full, 1 MiB
-     - 847,831
+     - 859,499
      - 130,791
      - 192
-     - +33
+     - +89
      - ``make synth-full``
    * - reduced, 256 KiB
      - 802,585
@@ -330,16 +427,16 @@ from ``make synth-unit UNIT=...`` for the units.
      - +48
      - ``make synth-reduced``
    * - ``bd_bank``
-     - 44,755
+     - 44,860
      - 8,091
      - 40
-     - +11
+     - +13
      - ``make synth-unit UNIT=bd_bank``
    * - ``bd_tracker``
-     - 264,488
+     - 263,873
      - 20,156
      - 0
-     - +24
+     - +16
      - ``make synth-unit UNIT=bd_tracker``
    * - ``bd_tracker`` with its lookups through from port to port and the
        snoop data buffer
@@ -349,64 +446,64 @@ from ``make synth-unit UNIT=...`` for the units.
      - +35
      - ``make synth-unit UNIT=bd_tracker`` at 1884a30
    * - ``bd_snp_data``
-     - 20,614
+     - 20,613
      - 6,144
      - 8
-     - +409
+     - +420
      - ``make synth-unit UNIT=bd_snp_data``
    * - ``bd_rac``
-     - 92,085
+     - 91,929
      - 13,604
      - 9
-     - +23
+     - +25
      - ``make synth-unit UNIT=bd_rac``
    * - ``bd_fwd``
-     - 44,288
+     - 44,229
      - 6,208
      - 12
-     - +3
+     - +7
      - ``make synth-unit UNIT=bd_fwd``
    * - ``bd_wbb``
-     - 20,886
+     - 20,944
      - 3,510
      - 3
-     - +10
+     - +7
      - ``make synth-unit UNIT=bd_wbb``
    * - ``bd_core_ingress``
-     - 106,433
+     - 106,703
      - 25,156
      - 0
-     - +23
+     - +21
      - ``make synth-unit UNIT=bd_core_ingress``
    * - ``bd_core_egress``
-     - 106,947
+     - 106,945
      - 19,748
      - 0
      - +13
      - ``make synth-unit UNIT=bd_core_egress``
    * - ``bd_fab_in``
-     - 9,947
+     - 10,017
      - 907
      - 0
-     - +92
+     - +137
      - ``make synth-unit UNIT=bd_fab_in``
    * - ``bd_fab_out``
-     - 13,823
+     - 13,833
      - 1,921
      - 0
-     - +30
+     - +28
      - ``make synth-unit UNIT=bd_fab_out``
    * - ``bd_regs``
-     - 5,596
+     - 5,592
      - 1,149
      - 0
-     - +0
+     - +5
      - ``make synth-unit UNIT=bd_regs``
    * - ``bd_reset_ctl``
-     - 915
+     - 912
      - 79
      - 0
-     - +860
+     - +824
      - ``make synth-unit UNIT=bd_reset_ctl``
 
 .. list-table:: Macros of the full build
@@ -516,8 +613,9 @@ Both builds and every unit meet 384 MHz. No path runs through
 ``bd_tracker`` or ``bd_snp_data`` from an input port to an output port
 (``input to output none`` in their summaries). Every worst path of the
 builds now starts in a register of one unit and ends in a register of
-another, which is the composed path that the unit layouts time in two
-halves against the port budgets.
+another. The unit layouts do not time such a path whole, since each takes
+only its own stretch against the port budgets, and ``make
+timing-assembled`` does.
 
 .. list-table:: Worst paths of the current RTL
    :header-rows: 1
@@ -528,10 +626,10 @@ halves against the port budgets.
      - Slack (ps)
      - Depth
    * - full
-     - ``u_tracker.g_entry[22].u_entry.q[183]``
-     - ``u_egress.u_buffer.slot_state_q[36]``
-     - +33
-     - 58
+     - ``u_tracker.g_bank_io[2].u_lookup.addr_q[2]``
+     - ``g_bank[2].u_bank.u_front.pipe.p2_victim_addr[26]``
+     - +89
+     - 48
    * - reduced
      - ``u_fwd.addr_q[6][10]``
      - ``g_bank[2].u_bank.u_front.pipe.p2_victim_addr[26]``
@@ -543,24 +641,25 @@ halves against the port budgets.
      - +52
      - 57
    * - ``bd_tracker``
-     - ``u_srsp.in_valid_q[4]``
+     - ``u_srsp.in_valid_q[0]``
      - ``snp_data.wr_valid``
-     - +24
+     - +16
      - 29
    * - ``bd_tracker``
-     - ``g_bank_io[0].u_lookup.addr_q[0]``
-     - ``lookup[0].trk_locked_ways[3]``
-     - +98
-     - 15
+     - ``g_bank_io[1].u_lookup.addr_q[14]``
+     - ``lookup[1].trk_locked_ways[13]``
+     - +54
+     - 18
    * - ``bd_snp_data``
      - ``ctl.wr_core[0]``
      - the write data of a regfile
-     - +423
+     - +420
      - 6
 
-The worst path of the full build runs from a tracker entry through the lock
-lookup of a bank's P1 and the bank's slot request to the egress's slot
-state. The second of the reduced build runs from the tracker's SRSP intake
+The worst path of the full build runs from the address register of a
+tracker lookup through the locked ways that the tracker gives the bank's
+P1 victim choice to the bank's P2 victim address. The second of the reduced
+build runs from the tracker's SRSP intake
 register through the view of the entry that ingress reads, the request
 check and the bank's P0 to the same slot state. The forward handler's
 lookup, which still answers from the bank's P1 address in the cycle, ends
@@ -585,14 +684,20 @@ Layout results
 Each unit was laid out by ``make pnr-UNIT`` from its own synthesis, with two
 to four threads (``PNR_THREADS``). Figures are for the routed design with
 extracted parasitics, and cells leave out fillers, taps and decaps. The last
-column names the commit that the layout was made at. For ``bd_bank``,
-``bd_tracker`` and ``bd_snp_data`` the RTL files, the package and the
-interfaces are the same at that commit as in this release (``git diff
-COMMIT HEAD`` on them is empty). The other units were laid out before the
-package and three interfaces gained the tracker's control-only types and
-signals. For each of them ``make synth-unit UNIT=...`` at 1884a30, whose
-RTL files, package and interfaces are those of its layout, and at this
-release give the same netlist byte for byte.
+column names the commit that the layout was made at.
+
+``bd_fab_in``, ``bd_snp_data``, ``bd_fwd`` and ``bd_core_egress`` were laid
+out under the present constraints, with the driving cell, clock edge and
+load of every port, from the RTL files, package and interfaces of this
+release. The other eight units were laid out under the earlier constraints,
+which gave their ports delays alone, and have not been laid out again. For
+``bd_bank`` and ``bd_tracker`` the RTL files, the package and the interfaces
+are the same at that commit as in this release (``git diff COMMIT HEAD`` on
+them is empty). The other six were laid out before the package and three
+interfaces gained the tracker's control-only types and signals. For each of
+them ``make synth-unit UNIT=...`` at 1884a30, whose RTL files, package and
+interfaces are those of its layout, and at this release, under the
+constraints of that time, give the same netlist byte for byte.
 
 .. list-table::
    :header-rows: 1
@@ -625,14 +730,14 @@ release give the same netlist byte for byte.
      - 376,071
      - 6024244
    * - ``bd_snp_data``
-     - +1,197.6
-     - +5.5
-     - +1,462.0
-     - +6.3
+     - +1,148.5
+     - +31.4
+     - +1,457.4
+     - +17.8
      - 0
      - 0
-     - 41,110
-     - 349780f
+     - 38,692
+     - 43b9d07
    * - ``bd_rac``
      - +29.8
      - +29.6
@@ -643,14 +748,14 @@ release give the same netlist byte for byte.
      - 113,678
      - 3366ad0
    * - ``bd_fwd``
-     - +179.3
-     - +6.9
-     - +618.0
-     - +3.4
+     - +216.0
+     - +13.0
+     - +632.9
+     - +7.8
      - 0
      - 0
-     - 77,534
-     - 4114abd
+     - 73,315
+     - 43b9d07
    * - ``bd_wbb``
      - +235.7
      - +17.0
@@ -670,23 +775,23 @@ release give the same netlist byte for byte.
      - 178,566
      - 77982cf
    * - ``bd_core_egress``
-     - +669.1
-     - +24.5
-     - +853.5
-     - +9.2
+     - +584.4
+     - +36.1
+     - +810.3
+     - +11.8
      - 0
      - 0
-     - 130,406
-     - 0f47e2a
+     - 133,185
+     - cdbe146
    * - ``bd_fab_in``
-     - +643.6
-     - +31.6
-     - +941.9
-     - +9.7
+     - +702.5
+     - +31.3
+     - +918.3
+     - +14.1
      - 0
      - 0
-     - 12,318
-     - 7a4d13e
+     - 12,268
+     - 43b9d07
    * - ``bd_fab_out``
      - +551.7
      - +41.4
@@ -804,8 +909,8 @@ regfile pins that the macro script had set off the M4 tracks.
 first, before the unit took ``rst_n`` for its checker, signed off. The
 second and third missed hold by 1.1 ps at BC and by 0.6 ps at WC, on a
 capture register's data input from an SRSP data port, with hold margins of
-10 ps and 20 ps. The fourth, with a margin of 30 ps, is the one in the
-table.
+10 ps and 20 ps. The fourth had a margin of 30 ps, and the fifth, under
+the present constraints with the same margin, is the one in the table.
 
 The bank was laid out again at 41a664e, after it gained the outputs that
 show the tracker the pass entering P1, with the settings of the signed-off
@@ -894,6 +999,78 @@ after global routing. Its worst setup path at WC runs from port to port,
 from ``evt[1].p2_valid`` to ``req_out.hdr[66]``, and its worst hold path at
 BC from ``dat_in.data[299]`` to the fill engine's pass register.
 
+Assembled timing results
+------------------------
+
+Only ``bd_fab_in``, ``bd_snp_data``, ``bd_fwd`` and ``bd_core_egress`` have
+layouts under the present constraints, so the sign-off of the assembled
+block has not run: ``make timing-assembled`` stops on the missing routed
+netlists and parasitics of the other eight units. The estimate
+(``make timing-assembled ASSEMBLED_SIGNOFF=0`` at 43b9d07, with the layouts
+of the table above) takes those four units from their routed netlists and
+parasitics and the other eight from their synthesis, without wires, with an
+ideal clock. It timed 940,760 cells in 15 unit instances.
+
+.. list-table:: Assembled estimate, not sign-off (``make timing-assembled ASSEMBLED_SIGNOFF=0``)
+   :header-rows: 1
+
+   * - Corner
+     - Worst setup (ps)
+     - Total negative setup (ps)
+     - Worst hold (ps)
+   * - WC
+     - -1,044.2
+     - -8,576,442.5
+     - +41.3
+   * - BC
+     - +602.0
+     - 0
+     - +9.8
+
+.. list-table:: Worst setup between units at WC in the estimate
+   :header-rows: 1
+
+   * - From
+     - To
+     - Slack (ps)
+   * - ``u_tracker`` (entry 44)
+     - ``u_egress`` (slot state)
+     - -1,044.2
+   * - ``g_bank[0].u_bank`` (P2 hit)
+     - ``u_fab_out`` (request buffer)
+     - -1,023.9
+   * - ``g_bank[0].u_bank`` (P2 hit)
+     - ``u_rac`` (request state)
+     - -636.2
+   * - ``u_tracker`` (entry 44)
+     - ``u_fwd`` (state)
+     - -436.3
+   * - ``u_tracker`` (entry 44)
+     - ``u_tracker`` (replay pass), out through other units and back
+     - -380.0
+   * - ``u_tracker`` (entry 44)
+     - ``g_bank[0].u_bank`` (P1 directory read)
+     - -246.0
+   * - ``u_tracker`` (entry 44)
+     - ``u_ingress`` (snoop response wait)
+     - -218.0
+
+The worst path starts in a register of tracker entry 44. Its status leaves
+the tracker at 1,032 ps, passes the request check and bank arbiter of
+``bd_core_ingress`` to the request output at 1,609 ps, and the P0 and slot
+request of bank 0 at 2,460 ps. It ends in the slot state of
+``bd_core_egress`` at 3,618 ps, against 2,574 ps required. The path crosses
+four units in one cycle, and each unit's stretch meets the port budgets of
+its own synthesis and layout. The flat synthesis, which optimises across
+the borders, meets the same path. The eight units without a layout have no
+wires in the estimate, and their layouts will add wire delay to these
+paths.
+
+The block is therefore not shown to meet 384 MHz after layout. Hold between
+units is not timed by the estimate, whose clock is ideal. The worst hold
+between units in it is +97.3 ps at WC and +20.3 ps at BC, both from
+``bd_fab_in`` into the fill buffer of ``bd_rac``.
+
 Equivalence
 -----------
 
@@ -958,6 +1135,10 @@ past 9 GB. The routed netlists of ``bd_bank`` (41a664e) and ``bd_snp_data``
 synthesized netlists of ``bd_snp_data`` and ``bd_tracker`` by
 ``make equiv-synth-UNIT EQ_SYNTH=0``, on the synthesis that their layouts
 took.
+
+The routed netlists of the layouts of ``bd_fab_in``, ``bd_snp_data`` and
+``bd_fwd`` at 43b9d07 and of ``bd_core_egress`` at cdbe146 are proved equal
+to the RTL by ``make equiv-routed-UNIT``.
 
 The checks of ``bd_rac`` compare the synthesized and routed netlists of its
 layout at 3366ad0 with the RTL of the same commit
@@ -1105,8 +1286,14 @@ reset run watches only the outputs of the reset that it asserts, and with
 Not run
 -------
 
-Neither whole build has been laid out: at 847,831 and 802,585 cells each is
+Neither whole build has been laid out: at 859,499 and 802,585 cells each is
 far past the size the flow takes whole, so layout runs unit by unit. The
 parts check of ``bd_tracker`` (``make equiv-parts-bd_tracker``) was not run
 on the restructured RTL, since its flat netlists are proved equal whole.
 Hold is not timed in synthesis.
+
+The sign-off of the assembled block (``make timing-assembled``) has not run,
+because eight units have no layout under the present constraints, and the
+skew between the units' clock trees is therefore not yet timed. The top has
+no floorplan, so its wires are estimated, and a top net that needs
+repeaters is timed too fast.

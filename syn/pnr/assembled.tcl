@@ -60,6 +60,25 @@ if { [llength $units] != [setting ASSEMBLED_INSTANCES] } {
   fail "[llength $units] unit instances, not [setting ASSEMBLED_INSTANCES]"
 }
 
+# A connection of the glue to a port that a unit lacks only warns at the
+# link, and leaves a net without driver or a unit input without net.
+foreach net [get_nets *] {
+  set drivers [llength [get_pins -quiet -of_objects $net -filter "direction == output"]]
+  incr drivers [llength [get_ports -quiet -of_objects $net -filter "direction == input"]]
+  set loads [llength [get_pins -quiet -of_objects $net -filter "direction == input"]]
+  incr loads [llength [get_ports -quiet -of_objects $net -filter "direction == output"]]
+  if { $loads > 0 && $drivers == 0 } {
+    fail "nothing drives [get_full_name $net]"
+  }
+}
+foreach instance $units {
+  foreach pin [get_pins -of_objects $instance -filter "direction == input"] {
+    if { [llength [get_nets -quiet -of_objects $pin]] == 0 } {
+      fail "[get_full_name $pin] is not connected"
+    }
+  }
+}
+
 # Each net of the top but the clock gets the lumped wire of the constraints'
 # port load on top of the wire that the units' parasitics give it. The net is
 # then timed as one lumped capacitance.

@@ -376,8 +376,9 @@ The target fails on negative setup or hold slack at either corner on any
 path of the block, within a unit, between units or at the block's ports. It
 also fails on a unit without its routed netlist or parasitics, on a link
 that leaves a cell or unit unresolved, on a count of unit instances other
-than 15, on a slack that is not a number and on a corner without a path
-between units. It prints the worst and total negative slack of each corner,
+than 15, on a net of the top with loads and no driver or a unit input on no
+net (which a port of the glue that the unit lacks leaves behind), on a
+slack that is not a number and on a corner without a path between units. It prints the worst and total negative slack of each corner,
 the worst path of each pair of units among the 2,000 worst ends of paths
 between units (``ASSEMBLED_PATHS``), and the worst path whole. The reports
 in ``build/pnr/bd_l2/assembled`` list the 200 worst paths of each corner
@@ -421,10 +422,10 @@ from ``make synth-unit UNIT=...`` for the units.
      - +89
      - ``make synth-full``
    * - reduced, 256 KiB
-     - 802,585
+     - 799,308
      - 119,525
      - 104
-     - +48
+     - +19
      - ``make synth-reduced``
    * - ``bd_bank``
      - 44,860
@@ -609,10 +610,10 @@ changed with it.
 Worst paths
 -----------
 
-Both builds and every unit meet 384 MHz. No path runs through
-``bd_tracker`` or ``bd_snp_data`` from an input port to an output port
-(``input to output none`` in their summaries). Every worst path of the
-builds now starts in a register of one unit and ends in a register of
+Both builds and every unit meet 384 MHz by the synthesis estimate. No path
+runs through ``bd_tracker`` or ``bd_snp_data`` from an input port to an
+output port (``input to output none`` in their summaries). The worst path
+of each build starts in a register of one unit and ends in a register of
 another. The unit layouts do not time such a path whole, since each takes
 only its own stretch against the port budgets, and ``make
 timing-assembled`` does.
@@ -631,15 +632,15 @@ timing-assembled`` does.
      - +89
      - 48
    * - reduced
-     - ``u_fwd.addr_q[6][10]``
-     - ``g_bank[2].u_bank.u_front.pipe.p2_victim_addr[26]``
-     - +48
-     - 44
+     - ``u_tracker.g_entry[29].u_entry.q[179]``
+     - ``u_egress.u_buffer.turn_q[4]``
+     - +19
+     - 62
    * - reduced
-     - ``u_tracker.u_srsp.in_q[6][13]``
-     - ``u_egress.u_buffer.slot_state_q[32]``
-     - +52
-     - 57
+     - ``g_bank[3].u_bank.u_back.evt.evt[87]``
+     - ``core_rsp_valid[3]``
+     - +47
+     - 26
    * - ``bd_tracker``
      - ``u_srsp.in_valid_q[0]``
      - ``snp_data.wr_valid``
@@ -658,15 +659,12 @@ timing-assembled`` does.
 
 The worst path of the full build runs from the address register of a
 tracker lookup through the locked ways that the tracker gives the bank's
-P1 victim choice to the bank's P2 victim address. The second of the reduced
-build runs from the tracker's SRSP intake
-register through the view of the entry that ingress reads, the request
-check and the bank's P0 to the same slot state. The forward handler's
-lookup, which still answers from the bank's P1 address in the cycle, ends
-the worst path of the reduced build in the bank's victim address. The
-locked ways that the tracker gives each bank's victim choice in P1 lie on
-the first two. Depth counts the cells between the launching register or
-port and the end.
+P1 victim choice to the bank's P2 victim address. The worst of the reduced
+build runs from a tracker entry to the egress's turn register, between the
+same two units as the worst path of the assembled estimate (see Assembled
+timing results), and its second from a bank's event register to the core
+response valid outputs. Depth counts the cells between the launching
+register or port and the end.
 
 Before the tracker answered its lookups from its own registers, ``make
 synth-unit UNIT=bd_tracker`` found 172 outputs reached from its inputs: the
@@ -1009,7 +1007,9 @@ netlists and parasitics of the other eight units. The estimate
 (``make timing-assembled ASSEMBLED_SIGNOFF=0`` at 43b9d07, with the layouts
 of the table above) takes those four units from their routed netlists and
 parasitics and the other eight from their synthesis, without wires, with an
-ideal clock. It timed 940,760 cells in 15 unit instances.
+ideal clock. It timed 940,760 cells in 15 unit instances in 2.5 minutes,
+the synthesis of the glue included, at a peak of 6.2 GB, and two runs gave
+the same figures.
 
 .. list-table:: Assembled estimate, not sign-off (``make timing-assembled ASSEMBLED_SIGNOFF=0``)
    :header-rows: 1
@@ -1286,7 +1286,7 @@ reset run watches only the outputs of the reset that it asserts, and with
 Not run
 -------
 
-Neither whole build has been laid out: at 859,499 and 802,585 cells each is
+Neither whole build has been laid out: at 859,499 and 799,308 cells each is
 far past the size the flow takes whole, so layout runs unit by unit. The
 parts check of ``bd_tracker`` (``make equiv-parts-bd_tracker``) was not run
 on the restructured RTL, since its flat netlists are proved equal whole.

@@ -154,7 +154,7 @@ assembled_missing = $(filter-out $(wildcard $(assembled_files)),$(assembled_file
 
 # The timer's netlist reader takes no parameters on instances, so they are
 # dropped from the glue. BANK sets only the constant bank bits of the bank's
-# P2 addresses.
+# P2 addresses. The glue has no register, and its summary is not checked.
 synth-glue:
 	$(call synthesize,bd_l2,$(RTL_FULL),$(GLUE_BUILD),parts,,$(UNITS))
 	sed -E 's/^(\s+[A-Za-z_][A-Za-z0-9_]*) #\(.*\) (\S+\s+\()$$/\1 \2/' $(GLUE_BUILD)/bd_l2.v > $(GLUE_BUILD)/glue.v

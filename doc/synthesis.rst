@@ -378,9 +378,11 @@ also fails on a unit without its routed netlist or parasitics, on a link
 that leaves a cell or unit unresolved, on a count of unit instances other
 than 15, on a net of the top with loads and no driver or a unit input on no
 net (which a port of the glue that the unit lacks leaves behind), on a
-slack that is not a number and on a corner without a path between units. It prints the worst and total negative slack of each corner,
-the worst path of each pair of units among the 2,000 worst ends of paths
-between units (``ASSEMBLED_PATHS``), and the worst path whole. The reports
+slack that is not a number and on a corner without a path between units.
+It prints the worst and total negative slack of each corner, the worst path
+of each pair of units among the 2,000 worst ends of paths between units
+(``ASSEMBLED_PATHS``), and the worst path of the block and the worst path
+between units whole. The reports
 in ``build/pnr/bd_l2/assembled`` list the 200 worst paths of each corner
 and check, and the worst path between units in full.
 
@@ -392,10 +394,10 @@ its output.
 
 Budgets for each port between units, taken from the arrival times of the
 flat synthesis so that the two sides add up to the cycle, were not chosen.
-They would need a figure for each end of some 41,000 nets, which
-the flat synthesis sets with logic that it optimises across the unit
-borders, and a unit layout could still meet its own budgets while the
-assembled path misses. The assembled timing answers for the routed units
+They would need a figure for each end of some 41,000 nets, taken from a
+netlist that optimises across the unit borders and that no unit layout
+reproduces, and they would leave the skew between the units' trees and the
+top's wires untimed. The assembled timing times the routed units
 themselves.
 
 Synthesis results

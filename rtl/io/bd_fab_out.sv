@@ -123,9 +123,7 @@ module bd_fab_out
   // A forward's answer to the home waits until the forward handler's DAT messages have left
   // the port, so a cache reset can never drop the data after the home has its answer. Only
   // the handler's own messages are waited for, because write-backs can keep the buffer busy.
-  assign rsp_cand = {
-    ctl_rsp.valid && !ctl_inside_q, fwd_rsp.valid && fwd_dat_empty, rac_rsp.valid
-  };
+  assign rsp_cand = {ctl_rsp.valid && !ctl_inside_q, fwd_rsp.valid && fwd_dat_empty, rac_rsp.valid};
   assign rac_rsp.ready = rsp_gnt[RSP_SRC_RAC] && rsp_in_ready;
   assign fwd_rsp.ready = rsp_gnt[RSP_SRC_FWD] && rsp_in_ready;
 
@@ -195,11 +193,14 @@ module bd_fab_out
 
   assign unblock_head = rsp_head_valid && (rsp_head_src == RSP_SRC_RAC);
   assign unblock_second = (rsp_count == 2'd2) && rsp_last_unblock_q;
-  assign req_unblock_due = line_due(req_msg_q.hdr.addr);
+  assign req_unblock_due = line_due(
+      req_msg_q.hdr.addr, unblock_head, rsp_head_msg.hdr.addr, unblock_second, rsp_last_addr_q
+  );
 
-  function automatic logic line_due(input line_addr_t addr);
-    line_due = (unblock_head && rsp_head_msg.hdr.addr == addr) ||
-        (unblock_second && rsp_last_addr_q == addr);
+  function automatic logic line_due(input line_addr_t addr, input logic head_due,
+                                    input line_addr_t head_addr, input logic second_due,
+                                    input line_addr_t second_addr);
+    line_due = (head_due && head_addr == addr) || (second_due && second_addr == addr);
   endfunction
 
   // dat vnet: forward handler, write-back buffer
@@ -270,7 +271,9 @@ module bd_fab_out
 
   assign {dat_out_fwd, dat_head_msg} = dat_buf_out;
   assign hold.dat_addr = dat_head_msg.hdr.addr;
-  assign dat_unblock_due = line_due(dat_head_msg.hdr.addr);
+  assign dat_unblock_due = line_due(
+      dat_head_msg.hdr.addr, unblock_head, rsp_head_msg.hdr.addr, unblock_second, rsp_last_addr_q
+  );
   assign dat_line_wait = hold.dat_hold || dat_unblock_due;
   assign fab_dat_out_valid = dat_head_valid && !dat_line_wait;
   assign fab_dat_out_msg = dat_head_msg;

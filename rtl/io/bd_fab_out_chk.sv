@@ -101,12 +101,14 @@ module bd_fab_out_chk
   // nothing about a line leaves ahead of its Unblock
   a_req_after_unblock :
   assert property (@(posedge clk) disable iff (!rst_n) fab_req_out_valid |-> !req_hold &&
-      !(fab_rsp_out_valid && unblock_of(fab_rsp_out_msg, fab_req_out_msg.hdr.addr)) &&
-      !(unblock_second && unblock_second_addr == fab_req_out_msg.hdr.addr));
+      !(fab_rsp_out_valid && unblock_of(
+      fab_rsp_out_msg, fab_req_out_msg.hdr.addr
+  )) && !(unblock_second && unblock_second_addr == fab_req_out_msg.hdr.addr));
   a_dat_after_unblock :
   assert property (@(posedge clk) disable iff (!rst_n) fab_dat_out_valid |-> !dat_hold &&
-      !(fab_rsp_out_valid && unblock_of(fab_rsp_out_msg, fab_dat_out_msg.hdr.addr)) &&
-      !(unblock_second && unblock_second_addr == fab_dat_out_msg.hdr.addr));
+      !(fab_rsp_out_valid && unblock_of(
+      fab_rsp_out_msg, fab_dat_out_msg.hdr.addr
+  )) && !(unblock_second && unblock_second_addr == fab_dat_out_msg.hdr.addr));
 
 endmodule
 

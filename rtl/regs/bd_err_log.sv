@@ -82,10 +82,10 @@ module bd_err_log
 
   assign pick_valid = |err_valid;
 
-  assign full   = (level == LEVEL_W'(LOG_DEPTH));
+  assign full = (level == LEVEL_W'(LOG_DEPTH));
   assign do_pop = pop && head_valid;
-  assign push   = log_enable && pick_valid && (!full || do_pop);
-  assign lost   = log_enable ? reports - SRC_W'(push) : '0;
+  assign push = log_enable && pick_valid && (!full || do_pop);
+  assign lost = log_enable ? reports - SRC_W'(push) : '0;
 
   // log fifo
   always_ff @(posedge clk) begin

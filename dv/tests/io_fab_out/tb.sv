@@ -457,10 +457,11 @@ module tb;
     if (fwd_held == 0) fail("forward answer never held behind DAT");
     if (req_direct == 0) fail("no request went straight to the port register");
     if (met_in_rac < 100 || met_inside < 100)
-      fail($sformatf("too few messages met a due Unblock (%0d in the RAC, %0d inside)", met_in_rac,
-                     met_inside));
+      fail($sformatf(
+           "too few messages met a due Unblock (%0d in the RAC, %0d inside)", met_in_rac, met_inside
+           ));
     finish("io_fab_out", $sformatf(
-           "%0d messages checked, longest wait %0d, forward answer held %0d, due Unblock met %0d and %0d",
+           "%0d messages checked, longest wait %0d, forward answer held %0d, Unblock due %0d and %0d",
            received, max_wait, fwd_held, met_in_rac, met_inside));
   end
 

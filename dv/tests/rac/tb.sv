@@ -1242,7 +1242,8 @@ module tb;
     $display("transactions %0d, requests %0d, responses %0d, errors reported %0d", txn_done,
              req_count, rsp_count, err_count);
     $display("merges refused after the owner's answer: %0d", refused_count);
-    if (line_hold_hits < 1000) fail($sformatf("lines held at the fabric out only %0d times", line_hold_hits));
+    if (line_hold_hits < 1000)
+      fail($sformatf("lines held at the fabric out only %0d times", line_hold_hits));
     finish("rac", $sformatf("lines held %0d times", line_hold_hits));
   end
 

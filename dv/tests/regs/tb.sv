@@ -412,7 +412,7 @@ module tb;
     for (int s = 1; s < NUM_ERR_SRC; s++) begin
       if (pair_on) begin
         stim_valid[s] <= pair_valid[s];
-        stim_rec[s] <= pair_rec[s];
+        stim_rec[s]   <= pair_rec[s];
         continue;
       end
       stim_valid[s] <= stim_on && ($urandom_range(99) < stim_percent);

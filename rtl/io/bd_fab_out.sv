@@ -192,6 +192,10 @@ module bd_fab_out
   end
 
   assign unblock_head = rsp_head_valid && (rsp_head_src == RSP_SRC_RAC);
+
+  // the RAC frees an entry for its next request once the Unblock has left
+  assign hold.unblock_sent = rsp_fire && (rsp_head_src == RSP_SRC_RAC);
+  assign hold.unblock_entry = rsp_head_msg.hdr.tag.entry;
   assign unblock_second = (rsp_count == 2'd2) && rsp_last_unblock_q;
   assign req_unblock_due = line_due(
       req_msg_q.hdr.addr, unblock_head, rsp_head_msg.hdr.addr, unblock_second, rsp_last_addr_q

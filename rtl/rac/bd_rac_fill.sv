@@ -27,6 +27,8 @@ module bd_rac_fill
   logic [NUM_RAC-1:0] fin_active_q;
   logic [NUM_RAC-1:0] fin_wait_q;
   logic [NUM_RAC-1:0] unblock_q;
+  logic [NUM_RAC-1:0] unblock_out_q;
+  logic [NUM_RAC-1:0] unblock_left;
   line_addr_t [NUM_RAC-1:0] fin_addr_q;
   logic [NUM_RAC-1:0][GEN_W-1:0] fin_gen_q;
   logic [NUM_RAC-1:0][ATTEMPT_W-1:0] fin_attempt_q;
@@ -40,8 +42,13 @@ module bd_rac_fill
   logic [NUM_RAC-1:0] closed_q;
   logic [NUM_TRK-1:0] served_q;
 
+  // An entry whose Unblock leaves the port in this cycle may offer its next
+  // request now, since that request reaches the port a cycle later at the
+  // earliest. Waiting for the register would cost a streamed read two cycles.
+  assign unblock_left = hold.unblock_sent ? rac_hot(hold.unblock_entry) : '0;
+
   assign fin.active  = fin_active_q;
-  assign fin.busy    = serve_any_q | fin_wait_q | unblock_q;
+  assign fin.busy    = serve_any_q | fin_wait_q | unblock_q | (unblock_out_q & ~unblock_left);
   assign fin.gen     = fin_gen_q;
   assign fin.attempt = fin_attempt_q;
   assign fin.addr    = fin_addr_q;
@@ -506,15 +513,15 @@ module bd_rac_fill
   assign rsp_out.poison = 1'b0;
   assign unblock_fire = rsp_out.valid && rsp_out.ready;
 
-  // From the fill until the fabric out takes the Unblock, no REQ or DAT message
-  // about the line may leave. The fabric out covers the Unblock after that.
+  // From the fill until the Unblock has left the port, no REQ or DAT message
+  // about the line may leave.
   logic [NUM_RAC-1:0] unblock_due;
   logic [NUM_RAC-1:0] req_line_hit;
   logic [NUM_RAC-1:0] dat_line_hit;
 
   always_comb begin
     for (int r = 0; r < NUM_RAC; r++) begin
-      unblock_due[r]  = fin_wait_q[r] || unblock_q[r];
+      unblock_due[r]  = fin_wait_q[r] || unblock_q[r] || unblock_out_q[r];
       req_line_hit[r] = fin_addr_q[r] == hold.req_addr;
       dat_line_hit[r] = fin_addr_q[r] == hold.dat_addr;
     end
@@ -560,6 +567,7 @@ module bd_rac_fill
       fin_active_q <= '0;
       fin_wait_q <= '0;
       unblock_q <= '0;
+      unblock_out_q <= '0;
       fin_esc_q <= '0;
       fin_poison_q <= '0;
       serve_any_q <= '0;
@@ -620,7 +628,14 @@ module bd_rac_fill
           end
         end
 
-        if (unblock_fire && unblock_gnt[r]) unblock_q[r] <= 1'b0;
+        // The next request of the entry waits until the Unblock has left the
+        // port, not only the hand-off to the fabric out, because the home
+        // takes the entry's next generation as a new transaction.
+        if (unblock_fire && unblock_gnt[r]) begin
+          unblock_q[r] <= 1'b0;
+          unblock_out_q[r] <= 1'b1;
+        end
+        if (hold.unblock_sent && hold.unblock_entry == rac_idx_t'(r)) unblock_out_q[r] <= 1'b0;
 
         // the entry is free once its Unblock has left and its readers have their lines
         if (fin_active_q[r] && !fin_wait_q[r] && !unblock_q[r] && !serve_any_q[r])

@@ -126,6 +126,9 @@ module tb;
   always @(posedge clk) begin
     if (rst_n) begin
       if (req_out.valid && req_out.ready) begin
+        if (ub_at_port[req_out.hdr.tag.entry])
+          fail($sformatf("entry %0d sent a request while its Unblock had not left the port",
+                         req_out.hdr.tag.entry));
         req_seen[req_out.hdr.tag.entry].push_back(req_out.hdr);
         req_cyc[req_out.hdr.tag.entry].push_back(cyc);
         req_count++;
@@ -203,9 +206,40 @@ module tb;
     end
   end
 
+  // Unblocks taken from the RAC wait a random time in a stand-in of the
+  // fabric out's queue and then leave the port one a cycle, which is reported
+  // back to the RAC.
+  bit ub_at_port[NUM_RAC];
+  int ub_port_q[$];
+  int ub_port_wait = 0;
+
+  always @(posedge clk) begin
+    line_hold.unblock_sent <= 1'b0;
+    line_hold.unblock_entry <= '0;
+    if (!rst_n) begin
+      ub_port_q.delete();
+      foreach (ub_at_port[r]) ub_at_port[r] <= 1'b0;
+    end else begin
+      if (rsp_out.valid && rsp_out.ready) begin
+        ub_port_q.push_back(int'(rsp_out.hdr.tag.entry));
+        ub_at_port[rsp_out.hdr.tag.entry] <= 1'b1;
+      end
+      if (ub_port_wait > 0) begin
+        ub_port_wait--;
+      end else if (ub_port_q.size() > 0) begin
+        int entry;
+        entry = ub_port_q.pop_front();
+        line_hold.unblock_sent <= 1'b1;
+        line_hold.unblock_entry <= rac_idx_t'(entry);
+        ub_at_port[entry] <= 1'b0;
+        ub_port_wait = (urand(1, 100) <= 20) ? urand(1, 12) : 0;
+      end
+    end
+  end
+
   // An entry holds its line at the fabric out from the cycle after its fill is
-  // offered until the cycle its Unblock is taken. The port lines are drawn from
-  // the lines of fills and from random lines.
+  // offered until the cycle its Unblock leaves the port. The port lines are
+  // drawn from the lines of fills and from random lines.
   bit ub_due[NUM_RAC];
   line_addr_t ub_due_addr[NUM_RAC];
   int line_hold_hits = 0;
@@ -238,7 +272,7 @@ module tb;
           ub_due_addr[fill_offer_pass[b].rac] <= fill_offer_pass[b].addr;
         end
       end
-      if (rsp_out.valid && rsp_out.ready) ub_due[rsp_out.hdr.tag.entry] <= 1'b0;
+      if (line_hold.unblock_sent) ub_due[line_hold.unblock_entry] <= 1'b0;
     end
     line_hold.req_addr <= port_line();
     line_hold.dat_addr <= port_line();

@@ -582,7 +582,7 @@ generation advances at each allocation. The attempt advances at each retry. A
 Nack starts a backoff drawn from a 16-bit LFSR in a window that starts at
 ``BACKOFF_BASE`` and doubles per attempt up to 256 cycles. At
 ``ESC_THRESHOLD`` attempts the escalation flag is set and the window stays at
-the base.
+the base. A request that was sent escalated stays escalated until it ends.
 
 Entry r holds the current request of tracker entry r and, separately, what is
 left of its previous one once that request's fill has been loaded: the tag
@@ -596,20 +596,39 @@ Requests
 
 A miss is offered to the fabric in the cycle the bank decides it. Besides its
 registered event, every bank presents its P2 decision unregistered on a second
-``bd_evt_if`` (``p2_evt``), of which the RAC uses only ``EVT_MISS``. When a
-bank's P2 decides ``EVT_MISS`` for entry r, no entry of the RAC is waiting to
-send, and the previous request of r is finished (its fill done, its Unblock
-sent and its readers served), the RAC offers the request with generation ``gen + 1``, attempt 0 and the escalation
-flag set only if ``ESC_THRESHOLD`` is 0. The lowest bank goes first when
-several misses are decided in one cycle. The fabric out forms the CRC in the
-same cycle and loads the REQ port register (see `Fabric ports`_), so the
-request is on the port in the cycle after P2. In that cycle the registered
-``EVT_MISS`` sets up the entry, in ``R_WAIT`` if its request was taken and in
-``R_SEND`` otherwise. Entries in ``R_SEND``, and entries whose backoff has
-ended, are offered round-robin from registered state and take the same port
-register or its queue. A request of r is sent only once the previous request
-is finished, so line buffer r is never written while a reader still needs the
-old line, and no message about a line leaves before that line's Unblock.
+``bd_evt_if`` (``p2_evt``), of which the RAC uses only ``EVT_MISS``. The
+request carries generation ``gen + 1`` and attempt 0, and its escalation flag
+is set only if ``ESC_THRESHOLD`` is 0 in that P2 cycle. The entry keeps the
+flag decided there, so a write of the register after P2 reaches neither the
+request nor its retries.
+
+The REQ port register takes one request a cycle. The RAC offers the first of
+these:
+
+1. an offer that was not taken in the cycle before, unchanged
+2. an entry in ``R_RETRY`` (a retry whose backoff has ended), round-robin,
+   from registered state
+3. an entry in ``R_SEND`` (a miss still to be sent), round-robin, from
+   registered state
+4. a miss decided in the previous cycle's P2 and not offered then, from its
+   bank's registered event, lowest bank first
+5. a miss decided in this cycle's P2, lowest bank first
+
+A miss of entry r is offered only once the previous request of r is finished
+(its fill done, its Unblock sent and its readers served), so line buffer r is
+never written while a reader still needs the old line, and no message about a
+line leaves before that line's Unblock. The fabric out forms the CRC in the
+cycle of the offer and loads the REQ port register (see `Fabric ports`_). A
+miss offered from P2 is therefore on the port in the cycle after P2, and one
+offered from its registered event a cycle later. In the cycle after P2 the
+registered ``EVT_MISS`` sets up the entry, in ``R_WAIT`` if its request was
+taken by the end of that cycle and in ``R_SEND`` otherwise.
+
+A Nack taken on the RSP port in cycle N is checked in cycle N + 1, which
+starts the backoff of d cycles. The entry enters ``R_RETRY`` in cycle N + 2 +
+d and its retry is on the REQ port in cycle N + 3 + d. Retries go ahead of
+misses, so only an offer the port did not take or another retry can delay
+it.
 
 Answers
 ~~~~~~~

@@ -103,6 +103,46 @@ module bd_rac_chk
       fill_valid[b] |-> out_seen_q[fill_pass[b].rac]);
   end
 
+  // a retry goes ahead of every miss, unless the port still holds an earlier offer
+  logic held_q;
+  logic [NUM_RAC-1:0] retry_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) held_q <= 1'b0;
+    else held_q <= req_valid && !req_ready;
+  end
+
+  always_comb begin
+    for (int r = 0; r < NUM_RAC; r++) retry_ready[r] = st[r] == R_RETRY;
+  end
+
+  a_retry_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    req_valid && !held_q && retry_ready != '0 |-> retry_ready[req_hdr.tag.entry]);
+
+  // the retry of an escalated request is escalated
+  logic [NUM_RAC-1:0] sent_esc_q;
+  logic [NUM_RAC-1:0][GEN_W-1:0] sent_gen_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sent_esc_q <= '0;
+      sent_gen_q <= '0;
+    end else if (req_valid && req_ready) begin
+      sent_esc_q[req_hdr.tag.entry] <= req_hdr.tag.escalated;
+      sent_gen_q[req_hdr.tag.entry] <= req_hdr.tag.gen;
+    end
+  end
+
+  a_esc_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    req_valid && req_hdr.tag.attempt != '0 && sent_esc_q[req_hdr.tag.entry] &&
+        sent_gen_q[req_hdr.tag.entry] == req_hdr.tag.gen |-> req_hdr.tag.escalated);
+
+  c_esc_retry :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    req_valid && req_ready && req_hdr.tag.attempt != '0 && req_hdr.tag.escalated);
+
   // messages to the home
   a_req_home :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -11,6 +11,7 @@ package bd_rac_pkg;
     R_SEND,
     R_WAIT,
     R_BACKOFF,
+    R_RETRY,
     R_DATA,
     R_FILL
   } rac_state_e;

@@ -77,7 +77,10 @@ module bd_rac_req
       .delay(retry_delay)
   );
 
-  // request port: a held offer, then older entries, then a miss from this cycle's P2
+  // Request port: a held offer, retries, misses waiting in R_SEND, a miss from
+  // the last cycle's P2 that was not offered, then a miss from this cycle's P2.
+  logic [NUM_RAC-1:0] retry_vec;
+  logic [NUM_RAC-1:0] miss_vec;
   logic [NUM_RAC-1:0] send_vec;
   logic [NUM_RAC-1:0] send_gnt;
   logic send_any;
@@ -88,13 +91,21 @@ module bd_rac_req
   logic direct_valid;
   logic [BANK_W-1:0] direct_bank;
   // verilator lint_off UNUSEDSIGNAL
-  // a miss offered from P2 reads only its type, address and entry
+  // a miss offered from P2 or from its event reads only its type, address and entry
   bank_evt_t direct_evt;
+  bank_evt_t late_evt;
   // verilator lint_on UNUSEDSIGNAL
   logic [NUM_RAC-1:0] direct_hot;
   logic from_direct;
   logic direct_fire;
+  logic [NUM_BANKS-1:0] direct_offer_q;
   logic [NUM_BANKS-1:0] direct_sent_q;
+  logic [NUM_BANKS-1:0] late_ready;
+  logic late_valid;
+  logic [BANK_W-1:0] late_bank;
+  logic [NUM_RAC-1:0] late_hot;
+  logic from_late;
+  logic from_entry;
   logic [NUM_RAC-1:0] req_hot;
   logic req_fire;
   logic [GEN_W-1:0] req_gen;
@@ -103,11 +114,27 @@ module bd_rac_req
   line_addr_t req_addr;
   logic [MSG_TYPE_W-1:0] req_type;
   logic [GEN_W-1:0] direct_gen;
+  logic [GEN_W-1:0] late_gen;
   logic direct_busy;
+  logic first_esc;
+  logic first_esc_q;
+
+  // the escalation of a first attempt is decided once, in the P2 cycle of its miss
+  assign first_esc = cfg.esc_threshold == '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) first_esc_q <= 1'b0;
+    else first_esc_q <= first_esc;
+  end
 
   always_comb begin
-    for (int r = 0; r < NUM_RAC; r++) send_vec[r] = (st_q[r] == R_SEND) && !fin.busy[r];
+    for (int r = 0; r < NUM_RAC; r++) begin
+      retry_vec[r] = st_q[r] == R_RETRY;
+      miss_vec[r]  = (st_q[r] == R_SEND) && !fin.busy[r];
+    end
   end
+
+  assign send_vec = (retry_vec != '0) ? retry_vec : miss_vec;
 
   bd_rr_arb #(
       .N(NUM_RAC)
@@ -115,7 +142,7 @@ module bd_rac_req
       .clk(clk),
       .rst_n(rst_n),
       .req(send_vec),
-      .advance(req_fire && !req_hold_q && !from_direct),
+      .advance(req_fire && from_entry),
       .gnt(send_gnt),
       // verilator lint_off PINCONNECTEMPTY
       // the one-hot grant selects the entry
@@ -131,13 +158,26 @@ module bd_rac_req
     assign p2_miss[b] = evt[b].p2_valid && (evt[b].p2_evt.kind == EVT_MISS);
   end
 
+  // misses of the last cycle's P2 that were not offered then
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_late
+    logic busy;
+    assign busy = (fin.busy & rac_hot(ev[b].trk)) != '0;
+    assign late_ready[b] = ev_miss[b] && !direct_offer_q[b] && !busy;
+  end
+
   always_comb begin
     direct_valid = 1'b0;
-    direct_bank  = '0;
+    direct_bank = '0;
+    late_valid = 1'b0;
+    late_bank = '0;
     for (int b = NUM_BANKS - 1; b >= 0; b--) begin
       if (p2_miss[b]) begin
         direct_valid = 1'b1;
         direct_bank  = BANK_W'(b);
+      end
+      if (late_ready[b]) begin
+        late_valid = 1'b1;
+        late_bank  = BANK_W'(b);
       end
     end
   end
@@ -145,8 +185,18 @@ module bd_rac_req
   assign direct_evt = p2_evt[direct_bank];
   assign direct_hot = rac_hot(direct_evt.trk);
   assign direct_busy = (fin.busy & direct_hot) != '0;
-  assign from_direct = !req_hold_q && !send_any && direct_valid && !direct_busy;
-  assign req_hot = req_hold_q ? req_hold_hot_q : from_direct ? direct_hot : send_gnt;
+  assign late_evt = ev[late_bank];
+  assign late_hot = rac_hot(late_evt.trk);
+  assign from_entry = !req_hold_q && send_any;
+  assign from_late = !req_hold_q && !send_any && late_valid;
+  assign from_direct = !req_hold_q && !send_any && !late_valid && direct_valid && !direct_busy;
+
+  always_comb begin
+    if (req_hold_q) req_hot = req_hold_hot_q;
+    else if (from_entry) req_hot = send_gnt;
+    else if (from_late) req_hot = late_hot;
+    else req_hot = direct_hot;
+  end
 
   always_comb begin
     req_gen = '0;
@@ -155,6 +205,7 @@ module bd_rac_req
     req_addr = '0;
     req_type = '0;
     direct_gen = '0;
+    late_gen = '0;
     for (int r = 0; r < NUM_RAC; r++) begin
       if (send_gnt[r]) begin
         req_gen |= gen_q[r];
@@ -164,28 +215,37 @@ module bd_rac_req
         req_type |= type_q[r];
       end
       if (direct_hot[r]) direct_gen |= gen_q[r];
+      if (late_hot[r]) late_gen |= gen_q[r];
     end
   end
 
   always_comb begin
-    req_out.valid = req_hold_q || send_any || from_direct;
+    req_out.valid = req_hold_q || send_any || late_valid || from_direct;
     if (req_hold_q) begin
       req_out.hdr = req_hold_hdr_q;
-    end else if (from_direct) begin
-      req_out.hdr = home_hdr(
-        direct_evt.msg_type,
-        cfg.cluster_id,
-        direct_evt.addr,
-        make_tag(
-          cfg.cluster_id, cfg.epoch, direct_evt.trk, direct_gen + 1'b1, '0, cfg.esc_threshold == '0)
-      );
-    end else begin
+    end else if (from_entry) begin
       req_out.hdr = home_hdr(
         msg_type_e'(req_type),
         cfg.cluster_id,
         req_addr,
         make_tag(
           cfg.cluster_id, cfg.epoch, rac_idx_t'(hot_index(send_gnt)), req_gen, req_attempt, req_esc)
+      );
+    end else if (from_late) begin
+      req_out.hdr = home_hdr(
+        late_evt.msg_type,
+        cfg.cluster_id,
+        late_evt.addr,
+        make_tag(
+          cfg.cluster_id, cfg.epoch, late_evt.trk, late_gen + 1'b1, '0, first_esc_q)
+      );
+    end else begin
+      req_out.hdr = home_hdr(
+        direct_evt.msg_type,
+        cfg.cluster_id,
+        direct_evt.addr,
+        make_tag(
+          cfg.cluster_id, cfg.epoch, direct_evt.trk, direct_gen + 1'b1, '0, first_esc)
       );
     end
   end
@@ -205,11 +265,14 @@ module bd_rac_req
     if (!rst_n) begin
       req_hold_q <= 1'b0;
       req_hold_hot_q <= '0;
+      direct_offer_q <= '0;
       direct_sent_q <= '0;
     end else begin
       req_hold_q <= req_out.valid && !req_out.ready;
       req_hold_hot_q <= req_hot;
+      direct_offer_q <= '0;
       direct_sent_q <= '0;
+      if (from_direct) direct_offer_q[direct_bank] <= 1'b1;
       if (direct_fire) direct_sent_q[direct_bank] <= 1'b1;
     end
   end
@@ -238,7 +301,7 @@ module bd_rac_req
       for (int r = 0; r < NUM_RAC; r++) begin
         // backoff countdown
         if (st_q[r] == R_BACKOFF) begin
-          if (backoff_q[r] <= DELAY_W'(1)) st_q[r] <= R_SEND;
+          if (backoff_q[r] <= DELAY_W'(1)) st_q[r] <= R_RETRY;
           else backoff_q[r] <= backoff_q[r] - 1'b1;
         end
 
@@ -279,7 +342,7 @@ module bd_rac_req
             st_q[r] <= (direct_sent_q[b] || (req_fire && req_hot[r])) ? R_WAIT : R_SEND;
             gen_q[r] <= gen_q[r] + 1'b1;
             attempt_q[r] <= '0;
-            esc_q[r] <= (cfg.esc_threshold == '0);
+            esc_q[r] <= first_esc_q;
             addr_q[r] <= ev[b].addr;
             type_q[r] <= ev[b].msg_type;
             way_q[r] <= ev[b].way;

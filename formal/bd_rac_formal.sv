@@ -71,7 +71,7 @@ module bd_rac_formal
   localparam line_addr_t LINES = 8;
 
   logic started_q = 1'b0;
-  logic [$bits(cluster_t)+$bits(epoch_t)+8+ATTEMPT_W+RAC_W-1:0] cfg_q;
+  logic [$bits(cluster_t)+$bits(epoch_t)+8+RAC_W-1:0] cfg_q;
   logic dat_valid_q;
   fab_hdr_t dat_hdr_q;
 
@@ -106,7 +106,7 @@ module bd_rac_formal
 
   always_ff @(posedge clk) begin
     started_q <= 1'b1;
-    cfg_q <= {cluster_id, epoch, backoff_base, esc_threshold, watch};
+    cfg_q <= {cluster_id, epoch, backoff_base, watch};
     if (!rst_n) dat_valid_q <= 1'b0;
     else dat_valid_q <= dat_port_valid;
     dat_hdr_q <= dat_port_hdr;
@@ -145,11 +145,10 @@ module bd_rac_formal
   end
 
   // The tracker issues a miss only for an idle entry whose line no other
-  // entry holds, and settings change only in reset.
+  // entry holds, and settings other than ESC_THRESHOLD change only in reset.
   always_comb begin
     if (!started_q) assume (!rst_n);
-    if (started_q && rst_n)
-      assume (cfg_q == {cluster_id, epoch, backoff_base, esc_threshold, watch});
+    if (started_q && rst_n) assume (cfg_q == {cluster_id, epoch, backoff_base, watch});
 
     // only entries that exist are named
     assume (watch < NUM_RAC && own_r < NUM_RAC && fill_r < NUM_RAC);
@@ -268,6 +267,33 @@ module bd_rac_formal
       assert (since_q < (DELAY_W + 1)'(window_q) + (DELAY_W + 1)'(NUM_RAC) + 1'b1);
   end
 
+  // a retry of an escalated request is escalated, whatever ESC_THRESHOLD does
+  logic watch_req;
+  logic sent_esc_q;
+  logic [GEN_W-1:0] sent_gen_q;
+  logic esc_changed_q;
+
+  assign watch_req = req_out.valid && req_out.hdr.tag.entry == watch;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sent_esc_q <= 1'b0;
+      esc_changed_q <= 1'b0;
+    end else begin
+      if (watch_req && req_out.ready) begin
+        sent_esc_q <= req_out.hdr.tag.escalated;
+        sent_gen_q <= req_out.hdr.tag.gen;
+      end
+      if (sent_esc_q && esc_threshold != '0) esc_changed_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (started_q && rst_n && watch_req && req_out.hdr.tag.attempt != '0 && sent_esc_q &&
+        sent_gen_q == req_out.hdr.tag.gen)
+      assert (req_out.hdr.tag.escalated);
+  end
+
   // covers: the cases each assertion is about do happen
   always_comb begin
     if (started_q && rst_n) begin
@@ -275,6 +301,7 @@ module bd_rac_formal
       cover (live[watch] && live != rac_hot(watch));
       cover (backoff_seen_q && state.st[watch] == R_WAIT);
       cover (retry_pending_q && retry_clean_q && since_q >= (DELAY_W + 1)'(window_q));
+      cover (watch_req && req_out.hdr.tag.attempt != '0 && sent_esc_q && esc_changed_q);
     end
   end
 

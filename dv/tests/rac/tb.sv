@@ -459,6 +459,7 @@ module tb;
   logic [GEN_W-1:0] gen_model[NUM_RAC];
   int txn_done = 0;
   int req_latency_max = 0;
+  int first_req_lat[NUM_RAC];
   int dat_latency_min = 1000;
   int delay_max[int];
   int delay_slack = 1;
@@ -580,6 +581,7 @@ module tb;
       if (h.tag.escalated != (attempt >= thr))
         fail($sformatf("entry %0d attempt %0d escalated %0d", t.r, attempt, h.tag.escalated));
       if (attempt == 0) begin
+        first_req_lat[t.r] = t0 - p2_miss_cyc[t.r];
         if (t0 - p2_miss_cyc[t.r] > req_latency_max) req_latency_max = t0 - p2_miss_cyc[t.r];
       end else begin
         int d;
@@ -844,11 +846,15 @@ module tb;
     wait_cycles(4);
   endtask
 
-  task automatic storm(input int r, input msg_type_e ty, input int nacks);
+  task automatic nacked(input int r, input msg_type_e ty, input line_addr_t addr, input int nacks);
     txn_t s;
-    s = plain(r, ty, rand_addr());
+    s = plain(r, ty, addr);
     s.nacks = nacks;
     run_txn(s);
+  endtask
+
+  task automatic storm(input int r, input msg_type_e ty, input int nacks);
+    nacked(r, ty, rand_addr(), nacks);
   endtask
 
   // random misses, one at a time per worker, many workers at once
@@ -960,6 +966,31 @@ module tb;
       t = plain(12, MSG_UPG, rand_addr());
       run_txn(t);
     end
+
+    // ESC_THRESHOLD written in the cycle after three misses are decided in P2:
+    // the first goes from P2, the second from its event, the third from R_SEND,
+    // and each keeps the escalation its miss was decided with
+    cfg.esc_threshold = 4'd0;
+    fork
+      nacked(36, MSG_GETS, 40'h70_0000_0000, 2);
+      nacked(37, MSG_GETX, 40'h70_0000_0001, 2);
+      nacked(38, MSG_GETS, 40'h70_0000_0002, 1);
+      begin
+        do @(negedge clk); while (!(p2_seen[0] && p2_seen_evt[0].trk == 36));
+        if (!p2_seen[1] || !p2_seen[2]) fail("the three misses were not decided in one cycle");
+        @(negedge clk);
+        cfg.esc_threshold = 4'd15;
+      end
+    join
+    if (first_req_lat[36] != 0 || first_req_lat[37] != 1 || first_req_lat[38] != 2)
+      fail($sformatf(
+           "misses of one P2 cycle sent %0d, %0d and %0d cycles after it, expected 0, 1 and 2",
+           first_req_lat[36],
+           first_req_lat[37],
+           first_req_lat[38]
+           ));
+    cfg.esc_threshold = 4'd4;
+    wait_idle();
 
     // merged readers, one of them in the same cycle window as the data
     t = plain(17, MSG_GETS, 40'h77_0000_1000);

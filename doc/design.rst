@@ -1027,9 +1027,15 @@ These cases cost a read more cycles. They are limits of the implementation.
 
    * - Case
      - Cost
-   * - a second miss decided in the same P2 cycle in another bank
-     - 2 cycles (sent from ``R_SEND``), and so is a miss decided while any
-       entry waits to send
+   * - a request that reaches P0 in the cycle a fill of its bank issues, or
+       in the cycle that fill writes its tag (two cycles after it issued)
+     - 1 cycle (fills go first, and the tag array has a single port)
+   * - a second miss decided in the same P2 cycle in another bank, or a miss
+       decided while a miss of the previous cycle is offered
+     - 1 cycle (offered from its registered event)
+   * - a third miss decided in one P2 cycle, or a miss decided while a retry
+       or a miss in ``R_SEND`` waits
+     - 2 cycles or more (sent from ``R_SEND``)
    * - a Data answer that finds its bank's fill register loaded (the fourth of
        four answers to one bank in consecutive cycles)
      - at least 2 cycles (fill engine)
@@ -1038,12 +1044,18 @@ These cases cost a read more cycles. They are limits of the implementation.
    * - the fill's bank closes P0 in the Data's cycle
      - none for the owner; the fill waits in the fill register
 
-``make test`` measures the remote path with three tests. ``top_remote_bw``
+``make test`` measures the remote path with five tests. ``top_remote_bw``
 streams 500 reads from each of the eight cores through a 120-cycle round
-trip with answers in order, ``top_remote_bw_reorder`` adds up to 32 cycles of
-jitter and reorders the answers, and ``top_remote_latency`` sends one read at
-a time through an 80-cycle round trip. The rate is taken over the middle 80%
-of the reads. The block's cycles are means over every read of the run.
+trip with answers in order, each core reading consecutive lines, so the same
+request of all eight cores goes to one set of one bank.
+``top_remote_random`` and ``top_remote_random_reduced`` stream 360 reads
+from each core to fresh lines of random banks and sets, in the full and the
+reduced build. ``top_remote_bw_reorder`` adds up to 32 cycles of jitter to
+``top_remote_bw`` and reorders the answers, and ``top_remote_latency`` sends
+one read at a time through an 80-cycle round trip. The rate is taken over the
+middle 80% of the reads. The block's cycles are means over every read of the
+run for ``top_remote_bw``, and over the reads of the middle 80% for the
+random tests.
 
 .. list-table::
    :header-rows: 1
@@ -1056,27 +1068,63 @@ of the reads. The block's cycles are means over every read of the run.
      - GrantAck to request
    * - ``top_remote_bw``
      - 1
-     - 0.502
-     - 5.25
-     - 1.13
+     - 0.504
+     - 4.68
+     - 1.05
      - 0.00
    * - ``top_remote_bw``
      - 2
      - 0.504
-     - 4.81
+     - 4.74
      - 1.04
      - 0.00
    * - ``top_remote_bw``
      - 3
      - 0.504
-     - 4.79
+     - 4.67
      - 1.04
      - 0.00
+   * - ``top_remote_random``
+     - 1
+     - 0.4985
+     - 5.17
+     - 1.14
+     -
+   * - ``top_remote_random``
+     - 2
+     - 0.4995
+     - 5.19
+     - 1.17
+     -
+   * - ``top_remote_random``
+     - 3
+     - 0.4992
+     - 5.14
+     - 1.19
+     -
+   * - ``top_remote_random_reduced``
+     - 1
+     - 0.4977
+     - 5.38
+     - 1.20
+     -
+   * - ``top_remote_random_reduced``
+     - 2
+     - 0.4991
+     - 5.19
+     - 1.17
+     -
+   * - ``top_remote_random_reduced``
+     - 3
+     - 0.4987
+     - 5.28
+     - 1.17
+     -
    * - ``top_remote_bw_reorder``
      - 1
-     - 0.490
-     - 7.60
-     - 1.31
+     - 0.492
+     - 6.91
+     - 1.23
      - 0.00
    * - ``top_remote_latency``
      - 1
@@ -1086,14 +1134,19 @@ of the reads. The block's cycles are means over every read of the run.
      -
 
 At no load the block takes the 5 cycles of the table above, and the first beat
-of ``top_remote_latency`` comes 85.0 cycles after its request. Under the
-stream the request column is higher for three reasons. All 64 IDs ask at
-once at the start and the REQ port takes one GetS a cycle, which adds about
-0.4 cycle to the mean. The stream sends the same request of all eight cores
-to one set of one bank, so those passes are held in P1 four cycles apart. A
-miss decided in the same cycle as another, or while another waits to send,
-is sent from ``R_SEND``. On seed 1 the three columns add up to 6.38, more
-than the 6 cycles left by the round trip, while the rate meets 0.5.
+of ``top_remote_latency`` comes 85.0 cycles after its request. In
+``top_remote_bw`` the request column is higher mainly because all 64 IDs ask
+at once at the start and the REQ port takes one GetS a cycle, and because
+passes of one set are held in P1 four cycles apart.
+
+Reads of random lines miss the target of 0.5 line per cycle
+(``known_issues.rst``). Their largest cost is the two P0 cycles that each
+fill takes from its bank. Data answers that arrive one cycle apart put the
+later fill's tag write in the cycle in which the earlier read's next request
+reaches P0, and answers three cycles apart put the later fill's issue there,
+so that request waits a cycle when both fall in one bank. It then reaches P2
+in the same cycle as the later read's next request, one of the two GetS
+leaves a cycle late, and their Data answers again arrive one cycle apart.
 
 The write-back buffer frees an entry only at its WbAck, about one fabric round
 trip after the PutM, so its 16 entries carry about 0.13 dirty evictions a

@@ -16,16 +16,20 @@ Targets and tests
 
    * - Item
      - Reason
-   * - The block cycles of a streamed remote read add up to 6.38 on seed 1 of
-       ``top_remote_bw`` against the 6 that the round trip leaves (5.85 and
-       5.83 on seeds 2 and 3).
-     - The means include the start of the run, when all 64 IDs ask at once
-       and the REQ port sends one GetS a cycle (about 0.4 cycle). The stream
-       sends the same request of all eight cores to one set of one bank, and
-       those passes are held in P1 four cycles apart. Misses that meet in one
-       cycle are sent from ``R_SEND`` two cycles later. The rate of 0.502 line
-       per cycle still meets the target, because it is taken over the middle
-       80% of the reads.
+   * - Remote reads of random lines through a 120-cycle fabric reach
+       0.4985, 0.4995 and 0.4992 line per cycle in the full build and
+       0.4977, 0.4991 and 0.4987 in the reduced one (seeds 1 to 3), below
+       the target of 0.5 (``top_remote_random``,
+       ``top_remote_random_reduced``, both marked ``known``).
+     - The block cycles of a read in the middle of the stream add up to
+       6.31 to 6.58 against the 6 that the round trip leaves. Most of the
+       excess comes from the two P0 cycles of each fill, its issue and its
+       tag write two cycles later, which go ahead of new requests in the
+       fill's bank (``design.rst``, Budgets). A request delayed there meets
+       another miss in P2 and one of them leaves a cycle late at the REQ
+       port. A bank whose fill tag write does not take a P0 cycle, or that
+       takes new requests ahead of fills, would remove most of it. Neither
+       change is made.
    * - Seven wires of ``bd_bank`` end closer to the edge of its die than a
        block abutting the bank allows (``make pnr-bd_bank``).
      - The first is on M4 at the pin ``replay.pass[24]`` on the right

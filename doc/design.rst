@@ -589,7 +589,7 @@ generation advances at each allocation. The attempt advances at each retry. A
 Nack starts a backoff drawn from a 16-bit LFSR in a window that starts at
 ``BACKOFF_BASE`` and doubles per attempt up to 256 cycles. At
 ``ESC_THRESHOLD`` attempts the escalation flag is set and the window stays at
-the base.
+the base. A request that was sent escalated stays escalated until it ends.
 
 Entry r holds the current request of tracker entry r and, separately, what is
 left of its previous one once that request's fill has been loaded: the tag
@@ -603,21 +603,44 @@ Requests
 
 A miss is offered to the fabric in the cycle the bank decides it. Besides its
 registered event, every bank presents its P2 decision unregistered on a second
-``bd_evt_if`` (``p2_evt``), of which the RAC uses only ``EVT_MISS``. When a
-bank's P2 decides ``EVT_MISS`` for entry r, no entry of the RAC is waiting to
-send, and the previous request of r is finished (its fill done, its Unblock
-handed to the fabric out and its readers served), the RAC offers the request with generation ``gen + 1``, attempt 0 and the escalation
-flag set only if ``ESC_THRESHOLD`` is 0. The lowest bank goes first when
-several misses are decided in one cycle. The fabric out forms the CRC in the
-same cycle and loads the REQ port register (see `Fabric ports`_), so the
-request is on the port in the cycle after P2. In that cycle the registered
-``EVT_MISS`` sets up the entry, in ``R_WAIT`` if its request was taken and in
-``R_SEND`` otherwise. Entries in ``R_SEND``, and entries whose backoff has
-ended, are offered round-robin from registered state and take the same port
-register or its queue. A request of r is sent only once the previous request
-is finished, so line buffer r is never written while a reader still needs the
-old line. A request for a line whose Unblock has not yet left, of this entry
-or of another, is held by the fabric out (see `Fabric ports`_).
+``bd_evt_if`` (``p2_evt``), of which the RAC uses only ``EVT_MISS``. The
+request carries generation ``gen + 1`` and attempt 0, and its escalation flag
+is set only if ``ESC_THRESHOLD`` is 0 in that P2 cycle. The entry keeps the
+flag decided there, so a write of the register after P2 reaches neither the
+request nor its retries.
+
+The REQ port register takes one request a cycle. The RAC offers the first of
+these:
+
+1. an offer that was not taken in the cycle before, unchanged
+2. an entry in ``R_RETRY`` (a retry whose backoff has ended), round-robin,
+   from registered state
+3. an entry in ``R_SEND`` (a miss still to be sent), round-robin, from
+   registered state
+4. a miss decided in the previous cycle's P2 and not offered then, from its
+   bank's registered event, lowest bank first
+5. a miss decided in this cycle's P2, lowest bank first
+
+A miss of entry r is offered only once the previous request of r is finished
+(its fill done, its Unblock transferred on the RSP port and its readers
+served), so line buffer r is never written while a reader still needs the old
+line, and the entry's next generation never reaches the home ahead of the
+previous one's Unblock. The fabric out reports each Unblock that it transfers,
+with its entry (``bd_line_hold_if``), and the entry may offer its next miss in
+that cycle, because the request reaches the port a cycle later at the
+earliest. A request for a line whose Unblock has not yet left, of this entry
+or of another, is held by the fabric out (see `Fabric ports`_). The fabric out forms the CRC in the
+cycle of the offer and loads the REQ port register (see `Fabric ports`_). A
+miss offered from P2 is therefore on the port in the cycle after P2, and one
+offered from its registered event a cycle later. In the cycle after P2 the
+registered ``EVT_MISS`` sets up the entry, in ``R_WAIT`` if its request was
+taken by the end of that cycle and in ``R_SEND`` otherwise.
+
+A Nack taken on the RSP port in cycle N is checked in cycle N + 1, which
+starts the backoff of d cycles. The entry enters ``R_RETRY`` in cycle N + 2 +
+d and its retry is on the REQ port in cycle N + 3 + d. Retries go ahead of
+misses, so only an offer the port did not take or another retry can delay
+it.
 
 Answers
 ~~~~~~~
@@ -693,13 +716,13 @@ of r can be decided as soon as the fill is loaded, and its request is sent
 once the previous request is finished (see `Requests`_). At no load the
 Unblock leaves before the next miss of the same entry reaches P2.
 
-From the cycle after its fill is loaded until the cycle its Unblock is taken
-by the fabric out, entry r holds back every REQ and DAT message about its line
-at the fabric out. The fabric out gives the RAC the line of its REQ port
-register and that of the head of its DAT queue (``bd_line_hold_if``), and the
-RAC compares both with the kept line of every entry in that span, and answers
-``req_hold`` and ``dat_hold`` in the same cycle. From the next cycle the
-fabric out covers the Unblock itself (see `Fabric ports`_).
+From the cycle after its fill is loaded until the cycle its Unblock is
+transferred on the RSP port, entry r holds back every REQ and DAT message
+about its line at the fabric out. The fabric out gives the RAC the line of its
+REQ port register and that of the head of its DAT queue (``bd_line_hold_if``),
+and the RAC compares both with the kept line of every entry in that span, and
+answers ``req_hold`` and ``dat_hold`` in the same cycle. The fabric out also
+compares them with the Unblocks in its RSP queue (see `Fabric ports`_).
 
 The RAC reports to the tracker through ``bd_wake_if``. All three signals are
 registered and refer to the current request of the entry.
@@ -1081,9 +1104,15 @@ These cases cost a read more cycles. They are limits of the implementation.
 
    * - Case
      - Cost
-   * - a second miss decided in the same P2 cycle in another bank
-     - 2 cycles (sent from ``R_SEND``), and so is a miss decided while any
-       entry waits to send
+   * - a request that reaches P0 in the cycle a fill of its bank issues, or
+       in the cycle that fill writes its tag (two cycles after it issued)
+     - 1 cycle (fills go first, and the tag array has a single port)
+   * - a second miss decided in the same P2 cycle in another bank, or a miss
+       decided while a miss of the previous cycle is offered
+     - 1 cycle (offered from its registered event)
+   * - a third miss decided in one P2 cycle, or a miss decided while a retry
+       or a miss in ``R_SEND`` waits
+     - 2 cycles or more (sent from ``R_SEND``)
    * - a Data answer that finds its bank's fill register loaded (the fourth of
        four answers to one bank in consecutive cycles)
      - at least 2 cycles (fill engine)
@@ -1092,12 +1121,18 @@ These cases cost a read more cycles. They are limits of the implementation.
    * - the fill's bank closes P0 in the Data's cycle
      - none for the owner; the fill waits in the fill register
 
-``make test`` measures the remote path with three tests. ``top_remote_bw``
+``make test`` measures the remote path with five tests. ``top_remote_bw``
 streams 500 reads from each of the eight cores through a 120-cycle round
-trip with answers in order, ``top_remote_bw_reorder`` adds up to 32 cycles of
-jitter and reorders the answers, and ``top_remote_latency`` sends one read at
-a time through an 80-cycle round trip. The rate is taken over the middle 80%
-of the reads. The block's cycles are means over every read of the run.
+trip with answers in order, each core reading consecutive lines, so the same
+request of all eight cores goes to one set of one bank.
+``top_remote_random`` and ``top_remote_random_reduced`` stream 360 reads
+from each core to fresh lines of random banks and sets, in the full and the
+reduced build. ``top_remote_bw_reorder`` adds up to 32 cycles of jitter to
+``top_remote_bw`` and reorders the answers, and ``top_remote_latency`` sends
+one read at a time through an 80-cycle round trip. The rate is taken over the
+middle 80% of the reads. The block's cycles are means over every read of the
+run for ``top_remote_bw``, and over the reads of the middle 80% for the
+random tests.
 
 .. list-table::
    :header-rows: 1
@@ -1110,27 +1145,63 @@ of the reads. The block's cycles are means over every read of the run.
      - GrantAck to request
    * - ``top_remote_bw``
      - 1
-     - 0.502
-     - 5.25
-     - 1.13
+     - 0.504
+     - 4.68
+     - 1.05
      - 0.00
    * - ``top_remote_bw``
      - 2
      - 0.504
-     - 4.81
+     - 4.74
      - 1.04
      - 0.00
    * - ``top_remote_bw``
      - 3
      - 0.504
-     - 4.79
+     - 4.67
      - 1.04
      - 0.00
+   * - ``top_remote_random``
+     - 1
+     - 0.4985
+     - 5.17
+     - 1.14
+     -
+   * - ``top_remote_random``
+     - 2
+     - 0.4995
+     - 5.19
+     - 1.17
+     -
+   * - ``top_remote_random``
+     - 3
+     - 0.4992
+     - 5.14
+     - 1.19
+     -
+   * - ``top_remote_random_reduced``
+     - 1
+     - 0.4977
+     - 5.38
+     - 1.20
+     -
+   * - ``top_remote_random_reduced``
+     - 2
+     - 0.4991
+     - 5.19
+     - 1.17
+     -
+   * - ``top_remote_random_reduced``
+     - 3
+     - 0.4987
+     - 5.28
+     - 1.17
+     -
    * - ``top_remote_bw_reorder``
      - 1
-     - 0.490
-     - 7.60
-     - 1.31
+     - 0.492
+     - 6.91
+     - 1.23
      - 0.00
    * - ``top_remote_latency``
      - 1
@@ -1140,14 +1211,19 @@ of the reads. The block's cycles are means over every read of the run.
      -
 
 At no load the block takes the 5 cycles of the table above, and the first beat
-of ``top_remote_latency`` comes 85.0 cycles after its request. Under the
-stream the request column is higher for three reasons. All 64 IDs ask at
-once at the start and the REQ port takes one GetS a cycle, which adds about
-0.4 cycle to the mean. The stream sends the same request of all eight cores
-to one set of one bank, so those passes are held in P1 four cycles apart. A
-miss decided in the same cycle as another, or while another waits to send,
-is sent from ``R_SEND``. On seed 1 the three columns add up to 6.38, more
-than the 6 cycles left by the round trip, while the rate meets 0.5.
+of ``top_remote_latency`` comes 85.0 cycles after its request. In
+``top_remote_bw`` the request column is higher mainly because all 64 IDs ask
+at once at the start and the REQ port takes one GetS a cycle, and because
+passes of one set are held in P1 four cycles apart.
+
+Reads of random lines miss the target of 0.5 line per cycle
+(``known_issues.rst``). Their largest cost is the two P0 cycles that each
+fill takes from its bank. Data answers that arrive one cycle apart put the
+later fill's tag write in the cycle in which the earlier read's next request
+reaches P0, and answers three cycles apart put the later fill's issue there,
+so that request waits a cycle when both fall in one bank. It then reaches P2
+in the same cycle as the later read's next request, one of the two GetS
+leaves a cycle late, and their Data answers again arrive one cycle apart.
 
 The write-back buffer frees an entry only at its WbAck, about one fabric round
 trip after the PutM, so its 16 entries carry about 0.13 dirty evictions a

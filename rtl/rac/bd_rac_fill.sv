@@ -28,7 +28,6 @@ module bd_rac_fill
   logic [NUM_RAC-1:0] fin_wait_q;
   logic [NUM_RAC-1:0] unblock_q;
   logic [NUM_RAC-1:0] unblock_out_q;
-  logic [NUM_RAC-1:0] unblock_left;
   line_addr_t [NUM_RAC-1:0] fin_addr_q;
   logic [NUM_RAC-1:0][GEN_W-1:0] fin_gen_q;
   logic [NUM_RAC-1:0][ATTEMPT_W-1:0] fin_attempt_q;
@@ -42,13 +41,11 @@ module bd_rac_fill
   logic [NUM_RAC-1:0] closed_q;
   logic [NUM_TRK-1:0] served_q;
 
-  // An entry whose Unblock leaves the port in this cycle may offer its next
-  // request now, since that request reaches the port a cycle later at the
-  // earliest. Waiting for the register would cost a streamed read two cycles.
-  assign unblock_left = hold.unblock_sent ? rac_hot(hold.unblock_entry) : '0;
-
   assign fin.active  = fin_active_q;
-  assign fin.busy    = serve_any_q | fin_wait_q | unblock_q | (unblock_out_q & ~unblock_left);
+  assign fin.busy    = serve_any_q | fin_wait_q | unblock_q | unblock_out_q;
+  assign fin.unblock_out = unblock_out_q;
+  assign fin.unblock_left = hold.unblock_sent;
+  assign fin.unblock_left_entry = hold.unblock_entry;
   assign fin.gen     = fin_gen_q;
   assign fin.attempt = fin_attempt_q;
   assign fin.addr    = fin_addr_q;

@@ -158,11 +158,26 @@ module bd_rac_req
     assign p2_miss[b] = evt[b].p2_valid && (evt[b].p2_evt.kind == EVT_MISS);
   end
 
-  // misses of the last cycle's P2 that were not offered then
+  // Misses of the last cycle's P2 that were not offered then. The RAC keeps
+  // its own copy of each P2 miss so that the offer starts from its registers
+  // and not from the bank's event port.
+  logic [NUM_BANKS-1:0] late_miss_q;
+  bank_evt_t late_evt_q[NUM_BANKS];
+
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_late
     logic busy;
-    assign busy = (fin.busy & rac_hot(ev[b].trk)) != '0;
-    assign late_ready[b] = ev_miss[b] && !direct_offer_q[b] && !busy;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) late_miss_q[b] <= 1'b0;
+      else late_miss_q[b] <= p2_miss[b];
+    end
+
+    always_ff @(posedge clk) begin
+      if (p2_miss[b]) late_evt_q[b] <= p2_evt[b];
+    end
+
+    assign busy = (fin.busy & rac_hot(late_evt_q[b].trk)) != '0;
+    assign late_ready[b] = late_miss_q[b] && !direct_offer_q[b] && !busy;
   end
 
   always_comb begin
@@ -184,8 +199,14 @@ module bd_rac_req
 
   assign direct_evt = p2_evt[direct_bank];
   assign direct_hot = rac_hot(direct_evt.trk);
-  assign direct_busy = (fin.busy & direct_hot) != '0;
-  assign late_evt = ev[late_bank];
+  // A miss from P2 may go in the cycle its entry's Unblock leaves the port,
+  // since the request reaches the port a cycle later at the earliest. Waiting
+  // for the register would cost a streamed read two cycles. Only this offer
+  // takes the early release, to keep the port's ready off the other offers.
+  assign direct_busy = ((fin.busy & ~fin.unblock_out & direct_hot) != '0) ||
+      (((fin.unblock_out & direct_hot) != '0) &&
+       !(fin.unblock_left && fin.unblock_left_entry == direct_evt.trk));
+  assign late_evt = late_evt_q[late_bank];
   assign late_hot = rac_hot(late_evt.trk);
   assign from_entry = !req_hold_q && send_any;
   assign from_late = !req_hold_q && !send_any && late_valid;

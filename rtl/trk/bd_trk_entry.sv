@@ -193,7 +193,8 @@ module bd_trk_entry
 
     // passes to the bank
     if (ctl.replay_load && q.state == TRK_REPLAY) d.state = TRK_QUEUED;
-    if (ctl.replay_back && q.state == TRK_QUEUED) d.state = TRK_REPLAY;
+    // a replay given back has no pass in the bank, so nothing else moves it this cycle
+    if (ctl.replay_back && q.state == TRK_QUEUED && d.state == TRK_QUEUED) d.state = TRK_REPLAY;
     if (ctl.done_load) begin
       if (q.vstate == VIC_EVICT) d.vstate = VIC_OFFER;
       else if (q.state == TRK_SNOOP) d.state = TRK_SNP_OFFER;

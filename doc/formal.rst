@@ -95,8 +95,9 @@ Properties
      - pass
      - 8 s
    * - ``bd_rsp_buffer`` (the core egress slots and reservations), 2 cores,
-       2-bit lines, with 2 banks and 2 lines, 4 banks and 2 lines, and 2
-       banks and 4 lines a core
+       2-bit lines, with 2 banks and 2 lines, 4 banks and 2 lines, 2
+       banks and 4 lines, and 2 banks and 3 lines a core (a count that is
+       not a power of two, as the design's five)
      - A grant answers an ask (the RAC's in its cycle, a bank's of the cycle
        before) and names a slot that is free, and no two writers are given
        one slot, so a core never holds more lines than its buffer.
@@ -107,7 +108,7 @@ Properties
      - abc pdr
      - unbounded
      - pass
-     - 5 s, 12 s, 67 s
+     - 5 s, 12 s, 67 s, 19 s
    * - ``bd_rac_backoff``, full size
      - A retry delay lies between 1 and the window of its attempt: the base
        doubled per retry after the first, capped at 256, and the base alone

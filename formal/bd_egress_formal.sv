@@ -109,6 +109,9 @@ module bd_egress_formal #(
   always_comb begin
     if (started_q && rst_n) begin
       for (int w = 0; w < NUM_WRITERS; w++) begin
+        // a slot number past the last line names no slot (lines not a power of two)
+        if (wr_valid[w]) assume (int'(wr_slot[w]) < LINES);
+        if (cancel_valid[w]) assume (int'(cancel_slot[w]) < LINES);
         if (wr_valid[w])
           assume ((state_q[wr_core[w]][wr_slot[w]] == RESERVED &&
                    owner_q[wr_core[w]][wr_slot[w]] == OWNER_W'(w)) ||

@@ -967,8 +967,33 @@ needs three slots to keep its port busy. The fifth line absorbs the bursts
 in which several banks answer one core at once. A pass that finds no slot
 in P2 is a bank cycle lost, and a full core's requests wait in their slots
 while the banks serve other cores. Write-backs count as accesses because
-each takes a bank pass and answers a WbAck (``top_hit_throughput`` reports
-read hits and hits with 25% RdX).
+each takes a bank pass and answers a WbAck.
+
+.. list-table:: Random hits of eight cores, seed 1
+   :header-rows: 1
+
+   * - Load
+     - Full build
+     - Reduced build
+   * - RdS of 1,024 and 1,600 lines shared with another cluster
+     - 3.475 and 3.498
+     - 3.268 and 3.244
+   * - 25% RdX on 1,024 and 1,600 lines held dirty by the cluster alone
+     - 2.304 and 2.162
+     - 2.209 and 2.159
+
+The figures are accesses a cycle from ``top_hit_throughput`` and
+``top_hit_throughput_reduced``. The reduced build loses about 7% of its bank
+cycles to the P1 set hold, because a random pass meets one of the three
+older passes in its set about four times as often with 64 sets as with 256.
+The RdX mix falls short of the 3.2 of the requirements. Each core drops its
+DataE copies silently, so about a third of the requests find the line still
+listed for another core and need a snoop and a completion pass, and each
+DataM returns as a write-back pass. A count of bank issues over the RdX runs
+of ``top_hit_throughput_reduced``, which the test does not report, gave 1.3
+passes an access, so even with every bank cycle used the four banks would
+carry about 3.1 accesses a cycle of that mix. The banks issued in 71% of
+their cycles.
 
 Remote reads are limited by the 64 transaction IDs of the cluster: at 0.5 line
 a cycle each ID must turn around in 128 cycles. The fabric round trip is 120

@@ -32,6 +32,18 @@ Targets and tests
        edge. The router warns of them but counts no DRC violation, because
        nothing abuts the bank in its own layout. No layout yet places a
        block against the bank, as neither whole build is laid out.
+   * - Random hits with 25% RdX reach 2.304 and 2.162 accesses a cycle in
+       the full build and 2.209 and 2.159 in the reduced one, on 1,024 and
+       1,600 lines, against 3.2 (``top_hit_throughput`` and
+       ``top_hit_throughput_reduced``, seed 1, marked ``known``). Their read
+       hits meet the target.
+     - The cores drop DataE copies silently, so about a third of the
+       requests find the line still listed for another core and need a snoop
+       and a completion pass, and every DataM comes back as a write-back
+       pass. At 1.3 bank passes an access, counted by a probe that is not
+       part of the test, the four banks would carry about 3.1 accesses a
+       cycle of this mix with every bank cycle used, and they issue in 71%
+       of their cycles (``design.rst``, Budgets).
    * - Neither whole build is laid out.
      - At 847,831 and 802,585 cells each is far past the size the flow
        takes whole, so layout runs unit by unit.
@@ -53,6 +65,22 @@ Design weaknesses
        entries, and each release engine compares its line with the same
        lines. Those wires, not the cells, set the core, because global
        routing did not converge on a core of 292 um.
+   * - A write-back of a core whose response buffer is full holds its
+       bank's write-back pick, and a ``PASS_SNPDONE`` of such a core holds
+       the tracker's completion register of its bank, until the core takes
+       a response.
+     - Found by reading the design. Ingress keeps its grant on the
+       write-back while the bank asks for its slot, and the completion
+       register keeps its pass while the bank refuses it. Write-backs and
+       completions of other cores in that bank wait as long as the core
+       keeps its response port closed. Requests and replays no longer wait
+       in this way.
+   * - ``bd_core_egress`` takes 136,902 cells and 24,320 flops with five
+       response lines a core, against 106,947 and 19,748 with four
+       (``make synth-unit UNIT=bd_core_egress``).
+     - The fifth lines are 8 x 560 flops with their write and
+       read multiplexers. They were added because random hits lost about 8% of
+       their bank passes to passes that reached P2 without a slot.
    * - A reader whose lookup falls in the two cycles after the RAC takes
        its owner's Data answer is told the line is mergeable, has its
        merge refused and replays after eight cycles.

@@ -143,6 +143,7 @@ module bd_rsp_buffer #(
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
     logic [LINES-1:0] head_ok;
     slot_t head;
+    logic [LINE_W-1:0] head_line;
     logic [LINES-1:0][LINES-1:0] older_d;
 
     for (genvar s = 0; s < LINES; s++) begin : g_slot
@@ -231,8 +232,16 @@ module bd_rsp_buffer #(
     assign direct[c] = !waiting[c] && wr_valid[DIRECT] && (wr_core[DIRECT] == core_t'(c)) &&
         direct_two_beat;
 
+    // selected by compare, as slot numbers past the last line name no slot
+    always_comb begin
+      head_line = '0;
+      for (int s = 0; s < LINES; s++) begin
+        if (head == slot_t'(s)) head_line = slot_line_q[c][s];
+      end
+    end
+
     assign out_valid[c] = waiting[c] || direct[c];
-    assign out_line[c] = waiting[c] ? slot_line_q[c][head] : wr_line[DIRECT];
+    assign out_line[c] = waiting[c] ? head_line : wr_line[DIRECT];
     assign out_slot[c] = waiting[c] ? head : wr_slot[DIRECT];
 
     for (genvar s = 0; s < LINES; s++) begin : g_leave

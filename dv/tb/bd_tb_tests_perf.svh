@@ -91,29 +91,26 @@
                 "%s: %0.3f accesses per cycle, target %0.1f", name, rate, HIT_TARGET));
   endtask
 
-  // every core reads or takes any line of a resident set far larger than the 64 requests in flight
-  task automatic test_hit_throughput();
-    line_addr_t shared[$];
-    line_addr_t owned[$];
+  // Every core reads, or with rdx set takes, any line of a resident set far
+  // larger than the 64 requests in flight.
+  task automatic test_hit_throughput(bit rdx);
+    line_addr_t lines[$];
     real rate;
     quiet_channels();
 
     // the fabric carries only the setup
     fabric_lat = 2;
     fabric_jitter = 0;
-    spread_lines(RESIDENT_LINES[1], 'hC00, shared);
-    spread_lines(RESIDENT_LINES[1], 'hE00, owned);
+    spread_lines(RESIDENT_LINES[1], rdx ? 'hE00 : 'hC00, lines);
     power_on();
-    share_lines(shared);
-    $display("cycle %0d: %0d lines shared", cycle, shared.size());
-    own_lines(owned);
-    $display("cycle %0d: %0d lines owned", cycle, owned.size());
+    if (rdx) own_lines(lines);
+    else share_lines(lines);
+    $display("cycle %0d: %0d lines %s", cycle, lines.size(), rdx ? "owned" : "shared");
     stream_pick = PICK_POOL;
     foreach (RESIDENT_LINES[k]) begin
-      pool = shared[0:RESIDENT_LINES[k]-1];
-      stream_hits($sformatf("hit_read_%0d", RESIDENT_LINES[k]), 0, 1, rate);
-      pool = owned[0:RESIDENT_LINES[k]-1];
-      stream_hits($sformatf("hit_rdx25_%0d", RESIDENT_LINES[k]), 25, 0, rate);
+      pool = lines[0:RESIDENT_LINES[k]-1];
+      if (rdx) stream_hits($sformatf("hit_rdx25_%0d", RESIDENT_LINES[k]), 25, 0, rate);
+      else stream_hits($sformatf("hit_read_%0d", RESIDENT_LINES[k]), 0, 1, rate);
     end
   endtask
 
@@ -177,6 +174,7 @@
     expect_that(rate >= 0.5, $sformatf("remote reads %0.4f lines per cycle, target 0.5", rate));
   endtask
 
-  `BD_TEST("hit_throughput", test_hit_throughput())
+  `BD_TEST("hit_throughput", test_hit_throughput(0))
+  `BD_TEST("hit_rdx", test_hit_throughput(1))
   `BD_TEST("hit_banked", test_hit_banked())
   `BD_TEST("remote_random", test_remote_random())

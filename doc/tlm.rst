@@ -229,7 +229,9 @@ the cycle in which its valid was raised, which the monitor passes with every
 outgoing fabric message. A repeat offered before the ack arrived is legal even
 if it is transferred after the ack, because the block cannot withdraw it. A
 repeat offered sooner than 4,096 cycles, with another epoch, or in a cycle
-after the ack arrived is a violation.
+after the ack arrived is a violation. When the ack arrives while such a repeat
+waits at the port, a core request before the repeat has been transferred is a
+violation.
 
 A reset with ``por_n`` low at any edge sets the expected epoch to 0. A reset
 without it advances the epoch by one, modulo 4. ``por_n`` low while

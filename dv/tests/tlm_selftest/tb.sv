@@ -899,6 +899,21 @@ module tb;
     expect_count("resend offered before the ack and taken after it", 0);
 
     reset(1'b0, 1'b0);
+    h = hdr(MSG_CLRESET, {1'b0, OWN}, HOME_NODE, '0, '0, 0, epoch);
+    idle(4094);
+    @(negedge clk);
+    fab_rsp_out_ready = 1'b0;
+    fab_rsp_out_valid = 1'b1;
+    fab_rsp_out_msg   = {h, crc_hdr(h)};
+    cluster_reset_ack();
+    core_req(0, REQ_RDS, 0, LA);
+    @(negedge clk);
+    fab_rsp_out_ready = 1'b1;
+    @(negedge clk);
+    fab_rsp_out_valid = 1'b0;
+    expect_count("core request while the resend met by its ack still waits", 1);
+
+    reset(1'b0, 1'b0);
     cluster_reset_after(4095, epoch);
     expect_count("ClusterReset resent after 4095 cycles", 1);
 

@@ -589,7 +589,9 @@ generation advances at each allocation. The attempt advances at each retry. A
 Nack starts a backoff drawn from a 16-bit LFSR in a window that starts at
 ``BACKOFF_BASE`` and doubles per attempt up to 256 cycles. At
 ``ESC_THRESHOLD`` attempts the escalation flag is set and the window stays at
-the base. A request that was sent escalated stays escalated until it ends.
+the base. Attempts numbered ``ESC_THRESHOLD`` and above are escalated, by
+the register's value when the attempt is decided, and a request that was
+sent escalated stays escalated until it ends.
 
 Entry r holds the current request of tracker entry r and, separately, what is
 left of its previous one once that request's fill has been loaded: the tag
@@ -606,8 +608,8 @@ registered event, every bank presents its P2 decision unregistered on a second
 ``bd_evt_if`` (``p2_evt``), of which the RAC uses only ``EVT_MISS``. The
 request carries generation ``gen + 1`` and attempt 0, and its escalation flag
 is set only if ``ESC_THRESHOLD`` is 0 in that P2 cycle. The entry keeps the
-flag decided there, so a write of the register after P2 reaches neither the
-request nor its retries.
+flag decided there, so a write of the register after P2 does not change the
+first attempt, and an escalated first attempt keeps its retries escalated.
 
 The REQ port register takes one request a cycle. The RAC offers the first of
 these:

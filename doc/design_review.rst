@@ -443,3 +443,91 @@ and the changed sections of ``design.rst``.
        are closed combinationally from the first cycle of the reset. The
        text now says so.
      - ``top_reset_cache``, ``top_reset_ports``
+
+Review of the port order, ingress slots and RAC request order
+-------------------------------------------------------------
+
+The change that keeps the order after a line's Unblock at the fabric out,
+counts the ClusterReset as sent at the port, picks the error log's record by
+SOURCE, keeps each core's requests in one slot per ID with full cores left
+out of the picks, and reorders the RAC's request offers was reviewed from the
+requirements and the changed sections of ``design.rst``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - OR-01
+     - The RAC covers a line until the fabric out takes its Unblock, and the
+       queue covers it from the next cycle. Read as ending before the cycle
+       of the hand-off, a GetX for the line could leave in that cycle.
+     - minor
+     - The RAC now covers the line until the Unblock is transferred on the
+       RSP port, and the entry's next request waits for that transfer too.
+     - ``rac`` (Unblocks held in a stand-in of the port), ``io_fab_out``,
+       ``top_unblock_order_random``
+   * - OR-02
+     - The ports open after a resend has gone, but the home can see a
+       core's GetS before that resend, which arrives on another network.
+     - minor
+     - None needed. The home acknowledges a ClusterReset with an epoch it
+       has already processed and otherwise ignores it (``interface.rst``,
+       rule 9 of the home).
+     - ``top_reset_ack_resend``, ``tlm_selftest``
+   * - OR-03
+     - Open questions on the log: whether one corrupted Data is reported by
+       the port and by the RAC, which of a bank's reports of one cycle is
+       kept, and whether a source that reports every cycle hides the others.
+     - minor
+     - None needed. The RAC checks only messages that passed the port
+       checks, so the Data gives one record. A bank reports at most one
+       record a cycle. Every report is counted in its class, and a record
+       that the log cannot keep counts as overflow. The fault target counts
+       by class.
+     - ``top_log_same_cycle``, ``top_faults``
+   * - OR-04
+     - Core A's port takes a beat a cycle and its IDs 1 to 7 keep hitting.
+       Its replay of ID 0 is loaded only after a cycle with a free slot,
+       but a new request of A takes that slot first, so the replay is given
+       back every time and ID 0 waits without bound.
+     - serious
+     - The tracker shows ingress, per core, that a replay or completion of
+       the core was given back (``given_back``), and ingress leaves that
+       core's new requests out of the picks until it is taken.
+     - PENDING_OR04
+   * - OR-05
+     - Core A's port stays closed and its write-back waits at P0. It asks
+       for a slot every other cycle, so the pass in P1 cannot ask, reaches
+       P2 without a slot and retries, and a retry eight cycles later can
+       meet the same phase every time.
+     - serious
+     - A write-back of a core whose ``rsp_full`` is set does not ask.
+     - PENDING_OR05
+   * - OR-06
+     - The two changes to the RAC's request offers were written separately
+       and stated different conditions for sending an entry's next request.
+     - serious
+     - One text, with the order of offers and the condition that the
+       previous request's Unblock has been transferred on the port.
+     - ``rac``, ``top_remote_bw``, ``top_unblock_order_random``
+   * - OR-07
+     - A miss offered from P2 is not taken, is held, and the entry is set to
+       ``R_SEND`` by its event. If the held offer is taken later and the
+       entry stays in ``R_SEND``, the same GetS leaves twice.
+     - serious
+     - None needed. An entry goes to ``R_WAIT`` in the cycle any offer of it
+       is taken, held or not.
+     - ``rac``, ``bd_rac_chk``
+   * - OR-08
+     - "At ``ESC_THRESHOLD`` attempts the flag is set" and "the entry keeps
+       the flag decided in P2" read as if a request with a threshold above 0
+       never escalates.
+     - minor
+     - The text now says that attempts numbered ``ESC_THRESHOLD`` and above
+       are escalated, and that a request stays escalated once it was.
+     - ``rac``, ``top_esc_threshold_write``, ``top_nack8``

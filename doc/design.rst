@@ -587,11 +587,10 @@ RAC entry r belongs to tracker entry r. It sends GetS, GetX or Upg with a
 requester tag of {cluster, epoch, r, generation, attempt, escalated}. The
 generation advances at each allocation. The attempt advances at each retry. A
 Nack starts a backoff drawn from a 16-bit LFSR in a window that starts at
-``BACKOFF_BASE`` and doubles per attempt up to 256 cycles. At
-``ESC_THRESHOLD`` attempts the escalation flag is set and the window stays at
-the base. Attempts numbered ``ESC_THRESHOLD`` and above are escalated, by
-the register's value when the attempt is decided, and a request that was
-sent escalated stays escalated until it ends.
+``BACKOFF_BASE`` and doubles per attempt up to 256 cycles. Attempts numbered
+``ESC_THRESHOLD`` and above are escalated, by the register's value when the
+attempt is decided, and retry within the base window. A request that was sent
+escalated stays escalated until it ends.
 
 Entry r holds the current request of tracker entry r and, separately, what is
 left of its previous one once that request's fill has been loaded: the tag

@@ -371,6 +371,20 @@ the bank does not take while its core is full goes back to its entry and
 gives the register to the next. A core that does not take its responses
 therefore never holds back the replays of other cores.
 
+Each bank's completion register is loaded and given back in the same way. A
+``PASS_SNPDONE`` is not picked while its core was full in the cycle before,
+and one that the bank does not take while its core is full returns its entry
+to snooping with no snoops pending, so it is picked again later. A
+``PASS_EVICT`` needs no response line and is never given back.
+
+The banks pick new requests on the current ``rsp_full`` while the tracker
+loads on the registered one, so a core's new requests could take every slot
+that frees in its buffer and leave its own replay given back for ever. To
+avoid this the tracker keeps, per entry, whether its replay or completion was
+given back and not yet taken by the bank, and shows ingress one registered bit
+per core (``given_back``). Ingress leaves the new requests of such a core out
+of every bank's pick until the bit clears.
+
 No timing path runs through the tracker from an input port to an output
 port. Every output is formed from the tracker's own registers, and every
 input ends in them. The units around it keep their side of each port as
@@ -857,14 +871,21 @@ others.
 Each bank picks round-robin among the cores, and within a core round-robin by
 ID among the slots that hold a request for the bank. A core whose response
 buffer is full (``rsp_full``) is left out of every bank's pick, so a core that
-does not take its responses never holds a bank. With no slot of the core
+does not take its responses never holds a bank. So is a core whose replay or
+completion the tracker has given back (``given_back``, see `Tracker`_). With no slot of the core
 waiting for the bank, the request goes from the port register straight into
 P0, in the cycle after it was taken. The request offered to a bank may change
 before the bank takes it, when the offered core's buffer fills or when a
 request of the same core comes first in the ID order.
 
 Each core's SRSP messages are queued and retire in arrival order. WbData beats
-are assembled into a line and offered to the bank as ``PASS_WB``. A snoop
+are assembled into a line and offered to the bank as ``PASS_WB``. Each bank
+picks round-robin among the cores whose queue head is a WbData for it, and
+passes over a core whose ``rsp_full`` is set unless the bank shows
+``slot_held`` (it asked for the write-back's slot in the cycle before or holds
+that slot), because the slot was reserved for the core on offer. Only the
+head of a core's queue is ever offered, so passing a core over never reorders
+its messages. A snoop
 response or GrantAck behind a WbData waits for that WbData's ``EVT_WB_DONE``.
 With the queue empty and no WbData in the bank, a snoop response or GrantAck
 is offered to the tracker in the cycle it is taken at the port, and is queued
@@ -911,16 +932,22 @@ start of the cycle.
 
 A bank asks for at most one slot a cycle, for the first of these:
 
-1. the write-back waiting at P0, if it holds no slot and did not ask in the
-   cycle before
+1. the write-back waiting at P0, if it holds no slot, its core's ``rsp_full``
+   is clear and it did not ask in the cycle before
 2. the pass in P1, if it may need a line and holds no slot
-3. the write-back waiting at P0, if it holds no slot
+3. the write-back waiting at P0, if it holds no slot and its core's
+   ``rsp_full`` is clear
 4. the pass issued in P0 this cycle, if it may need a line
+
+A write-back of a full core does not ask, because no slot of that core is free
+at the start of the cycle and the grant is impossible. Otherwise a closed
+core's write-back would take the ask of every other cycle from the pass in
+P1.
 
 A grant goes to the pass that asked, in P1 or P2 by then. A request pass
 (new or replay) and ``PASS_SNPDONE`` may need a line. They issue without a
 slot and are not picked while ``rsp_full`` is set for their core, and neither
-ingress nor the tracker's replay register offers a request of such a core. A pass that
+ingress nor the tracker's replay and completion registers offer such a pass. A pass that
 holds no slot in P2 and would write a line is decided ``EVT_RETRY`` with no
 other effect, and the tracker issues it again after eight cycles. A
 write-back issues only with its slot, which the bank holds from the grant

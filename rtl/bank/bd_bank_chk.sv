@@ -11,6 +11,10 @@ module bd_bank_chk
     input logic issue,
     input logic wb_take,
     input logic wb_held,
+    input logic wb_ask,
+    input core_t rsv_core,
+    input core_t wb_core,
+    input core_vec_t rsp_full,
     input logic slot_need_issue,
     input logic slot_need_full,
     input logic rsv_valid,
@@ -55,6 +59,20 @@ module bd_bank_chk
   // response slots
   a_wb_with_slot :
   assert property (@(posedge clk) disable iff (!rst_n) wb_take |-> wb_held);
+
+  // a write-back of a full core cannot be granted, so it does not ask
+  a_wb_ask_room :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_ask |-> !rsp_full[rsv_core]);
+
+  // the write-back that issues is of the core its slot was asked for
+  core_t wb_ask_core_q;
+
+  always_ff @(posedge clk) begin
+    if (wb_ask) wb_ask_core_q <= rsv_core;
+  end
+
+  a_wb_slot_core :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_take |-> wb_core == wb_ask_core_q);
 
   a_need_room :
   assert property (@(posedge clk) disable iff (!rst_n) slot_need_issue |-> !slot_need_full);

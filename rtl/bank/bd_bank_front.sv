@@ -172,7 +172,8 @@ module bd_bank_front
   // Slot asks, at most one a cycle. A grant comes back in the next cycle and
   // goes to the pass that asked, wherever it is by then. A write-back that
   // waited without asking goes first in the next cycle, so that passes in P1
-  // cannot keep it out for good.
+  // cannot keep it out for good. A write-back of a full core does not ask,
+  // because no slot of the core was free at the start of the cycle.
   assign grant_p1 = rsp.rsv_grant && (ask_p0_q || (ask_p1_q && !ask_moved_q));
   assign grant_wb = rsp.rsv_grant && ask_wb_q;
   assign wb_held = wb_slot_valid_q || grant_wb;
@@ -180,7 +181,7 @@ module bd_bank_front
   assign p1_held = p1_rsv_q || grant_p1;
 
   assign p1_needs_slot = p1_valid_q && (p1_pass_q.kind inside {PASS_REQ, PASS_SNPDONE}) && !p1_held;
-  assign wb_needs_slot = wb.valid && !wb_held;
+  assign wb_needs_slot = wb.valid && !wb_held && !rsp.rsp_full[src_core[SRC_WB]];
   assign p0_needs_slot = issue && (p0_pass.kind inside {PASS_REQ, PASS_SNPDONE});
 
   always_comb begin
@@ -230,6 +231,13 @@ module bd_bank_front
   always_ff @(posedge clk) begin
     if (grant_wb) wb_slot_q <= rsp.rsv_slot;
   end
+
+  // ingress keeps the write-back on offer while its slot may be held here
+  assign wb.slot_held = ask_wb_q || wb_slot_valid_q;
+  assign fill.slot_held = 1'b0;
+  assign done.slot_held = 1'b0;
+  assign fwd.slot_held = 1'b0;
+  assign replay.slot_held = 1'b0;
 
   assign pipe.p2_grant = rsp.rsv_grant && ask_p1_q && ask_moved_q;
   assign pipe.p2_grant_slot = rsp.rsv_slot;

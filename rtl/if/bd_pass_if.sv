@@ -4,6 +4,8 @@ interface bd_pass_if;
   logic valid;
   logic ready;
   pass_t pass;
-  modport src(output valid, output pass, input ready);
-  modport dst(input valid, input pass, output ready);
+  // the bank may hold a response slot for the pass on offer
+  logic slot_held;
+  modport src(output valid, output pass, input ready, input slot_held);
+  modport dst(input valid, input pass, output ready, output slot_held);
 endinterface

@@ -48,6 +48,7 @@ module bd_core_ingress
   core_req_t [NUM_BANKS-1:0] bank_req;
   logic [NUM_BANKS-1:0] bank_wb_valid;
   logic [NUM_BANKS-1:0] bank_wb_ready;
+  logic [NUM_BANKS-1:0] bank_wb_held;
   pass_t [NUM_BANKS-1:0] bank_wb_pass;
   logic [NUM_BANKS-1:0] evt_valid;
   bank_evt_t [NUM_BANKS-1:0] evt_data;
@@ -65,6 +66,7 @@ module bd_core_ingress
     assign wb_out[b].valid = bank_wb_valid[b];
     assign wb_out[b].pass = bank_wb_pass[b];
     assign bank_wb_ready[b] = wb_out[b].ready;
+    assign bank_wb_held[b] = wb_out[b].slot_held;
     assign evt_valid[b] = evt[b].valid;
     assign evt_data[b] = evt[b].evt;
   end
@@ -254,9 +256,12 @@ module bd_core_ingress
     logic gnt_valid;
     logic taken;
 
-    // a core with no free response line is left out, so it never holds the bank
+    // A core with no free response line is left out, so it never holds the bank,
+    // and so is a core whose replay or completion the tracker gave back, so that
+    // its own new requests cannot take every slot the pass waits for.
     for (genvar c = 0; c < NUM_CORES; c++) begin : g_cand
-      assign cand[c] = (slot_any[c][b] || bypass_offer[c][b]) && !rsp_full[c];
+      assign cand[c] = (slot_any[c][b] || bypass_offer[c][b]) && !rsp_full[c] &&
+          !trk_alloc.given_back[c];
       assign slot_taken[c][b] = gnt[c] && slot_any[c][b] && bank_req_ready[b];
       assign bypass_taken[c][b] = gnt[c] && !slot_any[c][b] && bank_req_ready[b];
     end
@@ -333,8 +338,11 @@ module bd_core_ingress
     core_t gnt_idx;
     logic gnt_valid;
 
+    // A full core is passed over unless the bank may hold the slot it asked for
+    // the write-back on offer. That write-back stays on offer by the hold of the
+    // pick, since a bank asks only for a core that is not full.
     for (genvar c = 0; c < NUM_CORES; c++) begin : g_cand
-      assign cand[c] = wb_offer[c][b];
+      assign cand[c] = wb_offer[c][b] && (!rsp_full[c] || bank_wb_held[b]);
       assign wb_taken[c][b] = gnt[c] && bank_wb_ready[b];
     end
 

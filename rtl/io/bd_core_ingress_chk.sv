@@ -9,6 +9,8 @@ module bd_core_ingress_chk
     input logic [NUM_BANKS-1:0] bank_wb_valid,
     input logic [NUM_BANKS-1:0] bank_wb_ready,
     input pass_t [NUM_BANKS-1:0] bank_wb_pass,
+    input logic [NUM_BANKS-1:0] bank_wb_held,
+    input core_vec_t given_back,
     input logic [NUM_CORES-1:0] trk_valid,
     input logic [NUM_CORES-1:0] trk_ready,
     input logic [NUM_CORES-1:0] fwd_valid,
@@ -24,7 +26,8 @@ module bd_core_ingress_chk
 );
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
-    // a waiting core keeps its turn at the bank unless its response buffer fills
+    // a waiting core keeps its turn at the bank unless its response buffer fills or the
+    // tracker gives back one of its replays
     a_req_turn :
     assert property (@(posedge clk) disable iff (!rst_n)
         (bank_req_valid[b] && !bank_req_ready[b]) |=> (bank_req_valid[b] &&
@@ -32,19 +35,32 @@ module bd_core_ingress_chk
         bank_req[b].core
     )) || rsp_full[$past(
         bank_req[b].core
+    )] || given_back[$past(
+        bank_req[b].core
     )]);
     a_req_not_full :
     assert property (@(posedge clk) disable iff (!rst_n)
-        bank_req_valid[b] |-> !rsp_full[bank_req[b].core]);
+        bank_req_valid[b] |-> !rsp_full[bank_req[b].core] && !given_back[bank_req[b].core]);
     a_req_bank :
     assert property (@(posedge clk) disable iff (!rst_n) bank_req_valid[b] |-> (addr_bank(
         bank_req[b].addr
     ) == bank_t'(b)) && (bank_req[b].op != REQ_RSVD));
+    // a write-back on offer stays unless its core fills and the bank holds no slot for it
     a_wb_hold :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (bank_wb_valid[b] && !bank_wb_ready[b]) |=> bank_wb_valid[b] && $stable(
+        (bank_wb_valid[b] && !bank_wb_ready[b]) |=> (bank_wb_valid[b] && $stable(
+        bank_wb_pass[b]
+    )) || (rsp_full[$past(
+        bank_wb_pass[b].trk[TRK_W-1-:CORE_W]
+    )] && !bank_wb_held[b]));
+    a_wb_held_stays :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        bank_wb_held[b] |-> $past(bank_wb_valid[b]) && bank_wb_valid[b] && $stable(
         bank_wb_pass[b]
     ));
+    a_wb_not_full :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        bank_wb_valid[b] |-> !rsp_full[bank_wb_pass[b].trk[TRK_W-1-:CORE_W]] || bank_wb_held[b]);
     a_wb_pass :
     assert property (@(posedge clk) disable iff (!rst_n)
         bank_wb_valid[b] |-> (bank_wb_pass[b].kind == PASS_WB) && $onehot(
@@ -107,6 +123,8 @@ bind bd_core_ingress bd_core_ingress_chk u_core_ingress_chk (
     .bank_wb_valid(bank_wb_valid),
     .bank_wb_ready(bank_wb_ready),
     .bank_wb_pass(bank_wb_pass),
+    .bank_wb_held(bank_wb_held),
+    .given_back(trk_alloc.given_back),
     .trk_valid(trk_valid),
     .trk_ready(trk_ready),
     .fwd_valid(fwd_valid),

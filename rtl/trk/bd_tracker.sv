@@ -88,6 +88,7 @@ module bd_tracker
   core_vec_t rsp_full_q;
   logic [NUM_TRK-1:0] done_load;
   logic [NUM_TRK-1:0] done_sent;
+  logic [NUM_TRK-1:0] done_back;
 
   // interface arrays to flat signals
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_io
@@ -189,6 +190,7 @@ module bd_tracker
       ctl[e].replay_back = replay_back[e];
       ctl[e].done_load = done_load[e];
       ctl[e].done_sent = done_sent[e];
+      ctl[e].done_back = done_back[e];
       ctl[e].snp_load = snp_load[e];
       ctl[e].snp_count = snp_count[e];
       ctl[e].data_write = data_write && data_entry == trk_idx_t'(e);
@@ -401,7 +403,7 @@ module bd_tracker
   assign snp_data.wr_entry = data_entry;
   assign snp_data.wr_core  = data_core;
 
-  // response buffers full in the cycle before, for the replay picks
+  // response buffers full in the cycle before, for the replay and completion picks
   always_ff @(posedge clk) begin
     if (!rst_n) rsp_full_q <= '0;
     else rsp_full_q <= rsp_full;
@@ -426,7 +428,9 @@ module bd_tracker
       .replay_load(replay_load),
       .replay_back(replay_back),
       .done_load(done_load),
-      .done_sent(done_sent)
+      .done_sent(done_sent),
+      .done_back(done_back),
+      .given_back(alloc.given_back)
   );
 
 endmodule

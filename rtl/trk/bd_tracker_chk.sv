@@ -13,6 +13,7 @@ module bd_tracker_chk
     input logic [NUM_BANKS-1:0] done_valid,
     input pass_ctl_t done_data[NUM_BANKS],
     input logic [NUM_BANKS-1:0] done_ready,
+    input core_vec_t given_back,
     input logic [NUM_CORES-1:0] snp_valid,
     input snoop_t snp_data[NUM_CORES],
     input logic [NUM_CORES-1:0] snp_ready,
@@ -78,6 +79,7 @@ module bd_tracker_chk
     logic replay_stall;
     logic replay_full;
     logic done_stall;
+    logic done_full;
 
     always_ff @(posedge clk) begin
       replay_prev <= replay_data[b];
@@ -87,7 +89,11 @@ module bd_tracker_chk
           !rsp_full_q[replay_data[b].trk[TRK_W-1-:CORE_W]];
       replay_full <= rst_n && replay_valid[b] && !replay_ready[b] &&
           rsp_full_q[replay_data[b].trk[TRK_W-1-:CORE_W]];
-      done_stall <= rst_n && done_valid[b] && !done_ready[b];
+      // and so may a completion that needs a line
+      done_stall <= rst_n && done_valid[b] && !done_ready[b] &&
+          !(done_data[b].kind == PASS_SNPDONE && rsp_full_q[done_data[b].trk[TRK_W-1-:CORE_W]]);
+      done_full <= rst_n && done_valid[b] && !done_ready[b] &&
+          done_data[b].kind == PASS_SNPDONE && rsp_full_q[done_data[b].trk[TRK_W-1-:CORE_W]];
     end
 
     a_replay_gives_way :
@@ -98,6 +104,9 @@ module bd_tracker_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         replay_stall |-> replay_valid[b] && replay_data[b] == replay_prev)
     else $error("replay %0d changed while stalled: %p then %p", b, replay_prev, replay_data[b]);
+    a_done_gives_way :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        done_full |-> !done_valid[b] || done_data[b].trk != done_prev.trk);
     a_done_hold :
     assert property (@(posedge clk) disable iff (!rst_n)
         done_stall |-> done_valid[b] && done_data[b] == done_prev);
@@ -178,6 +187,22 @@ module bd_tracker_chk
       data_write |->
       ctl[data_entry].snp_count[data_core] && intake_leave[data_core] &&
       intake_msg_q[data_core].op == SRSP_SNPACKDATA);
+
+  // a core held at ingress has a replay or completion waiting to be taken
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_given_back
+    logic waiting;
+
+    always_comb begin
+      waiting = 1'b0;
+      for (int i = 0; i < (1 << TXN_ID_W); i++) begin
+        waiting = waiting || (entries[c*(1<<TXN_ID_W)+i].state inside
+            {TRK_REPLAY, TRK_QUEUED, TRK_SNOOP, TRK_SNP_OFFER});
+      end
+    end
+
+    a_given_back_waits :
+    assert property (@(posedge clk) disable iff (!rst_n) given_back[c] |-> waiting);
+  end
 
   // entry invariants; that a line has one lock holder is checked by bd_trk_lock_chk
   for (genvar e = 0; e < NUM_TRK; e++) begin : g_entry
@@ -354,6 +379,7 @@ bind bd_tracker bd_tracker_chk u_chk (
     .done_valid(done_valid),
     .done_data(done_data),
     .done_ready(done_ready),
+    .given_back(alloc.given_back),
     .snp_valid(snp_valid),
     .snp_data(snp_out),
     .snp_ready(snp_ready),

@@ -203,6 +203,7 @@ module bd_trk_entry
       if (q.vstate == VIC_OFFER) d.vstate = VIC_WAIT;
       else if (q.state == TRK_SNP_OFFER) d.state = TRK_SNP_DONE;
     end
+    if (ctl.done_back && q.state == TRK_SNP_OFFER) d.state = TRK_SNOOP;
   end
 
   // New request. The release record and the victim lock stay, and so does the

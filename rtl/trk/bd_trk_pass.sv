@@ -23,12 +23,21 @@ module bd_trk_pass
     output logic [NUM_TRK-1:0] replay_load,
     output logic [NUM_TRK-1:0] replay_back,
     output logic [NUM_TRK-1:0] done_load,
-    output logic [NUM_TRK-1:0] done_sent
+    output logic [NUM_TRK-1:0] done_sent,
+    output logic [NUM_TRK-1:0] done_back,
+    output core_vec_t given_back
 );
 
-  logic [NUM_TRK-1:0] replay_load_bank[NUM_BANKS];
-  logic [NUM_TRK-1:0] replay_back_bank[NUM_BANKS];
-  logic [NUM_TRK-1:0] done_sent_bank  [NUM_BANKS];
+  localparam int NUM_IDS = 1 << TXN_ID_W;
+
+  logic [NUM_TRK-1:0] replay_load_bank [NUM_BANKS];
+  logic [NUM_TRK-1:0] replay_back_bank [NUM_BANKS];
+  logic [NUM_TRK-1:0] replay_taken_bank[NUM_BANKS];
+  logic [NUM_TRK-1:0] done_sent_bank   [NUM_BANKS];
+  logic [NUM_TRK-1:0] done_back_bank   [NUM_BANKS];
+  logic [NUM_TRK-1:0] replay_taken;
+  logic [NUM_TRK-1:0] back_next;
+  logic [NUM_TRK-1:0] back_q;
 
   // replays, one slot per bank
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_replay
@@ -52,6 +61,7 @@ module bd_trk_pass
     // a replay of a full core that the bank refuses goes back to its entry
     assign back = valid_q && !replay_ready[b] && core_full[pass_q.trk[TRK_W-1-:CORE_W]];
     assign replay_back_bank[b] = back ? NUM_TRK'(1) << pass_q.trk : '0;
+    assign replay_taken_bank[b] = (valid_q && replay_ready[b]) ? NUM_TRK'(1) << pass_q.trk : '0;
 
     bd_rr_arb #(
         .N(NUM_TRK)
@@ -111,7 +121,7 @@ module bd_trk_pass
       done_want[e] = slot_free[entries[e].bank] &&
           ((entries[e].vstate == VIC_EVICT) ||
            ((entries[e].state == TRK_SNOOP) && (entries[e].pending == '0) &&
-            (entries[e].timer == '0)));
+            (entries[e].timer == '0) && !core_full[e>>TXN_ID_W]));
     end
   end
 
@@ -156,6 +166,11 @@ module bd_trk_pass
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_done
     logic [NUM_TRK-1:0] slot_trk_onehot;
+    logic back;
+
+    // a completion of a full core that the bank refuses goes back to its entry
+    assign back = slot_valid_q[b] && !done_ready[b] && (slot_q[b].kind == PASS_SNPDONE) &&
+        core_full[slot_q[b].trk[TRK_W-1-:CORE_W]];
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -164,13 +179,14 @@ module bd_trk_pass
       end else if (load_valid_q && load_bank_q == bank_t'(b)) begin
         slot_valid_q[b] <= 1'b1;
         slot_q[b] <= load_pass_q;
-      end else if (done_ready[b]) begin
+      end else if (done_ready[b] || back) begin
         slot_valid_q[b] <= 1'b0;
       end
     end
 
     assign slot_trk_onehot = NUM_TRK'(1) << slot_q[b].trk;
     assign done_sent_bank[b] = (slot_valid_q[b] && done_ready[b]) ? slot_trk_onehot : '0;
+    assign done_back_bank[b] = back ? slot_trk_onehot : '0;
     assign done_valid[b] = slot_valid_q[b];
     assign done_pass[b] = slot_q[b];
   end
@@ -180,13 +196,35 @@ module bd_trk_pass
   assign data_used = load_pass_q.has_data;
 
   always_comb begin
-    replay_load = '0;
-    replay_back = '0;
-    done_sent   = '0;
+    replay_load  = '0;
+    replay_back  = '0;
+    replay_taken = '0;
+    done_sent    = '0;
+    done_back    = '0;
     for (int b = 0; b < NUM_BANKS; b++) begin
-      replay_load = replay_load | replay_load_bank[b];
-      replay_back = replay_back | replay_back_bank[b];
-      done_sent   = done_sent | done_sent_bank[b];
+      replay_load  = replay_load | replay_load_bank[b];
+      replay_back  = replay_back | replay_back_bank[b];
+      replay_taken = replay_taken | replay_taken_bank[b];
+      done_sent    = done_sent | done_sent_bank[b];
+      done_back    = done_back | done_back_bank[b];
+    end
+  end
+
+  // Ingress holds the new requests of a core while a pass of it that went back
+  // waits for the bank. The banks pick new requests on the current rsp_full and
+  // the loads here use the copy of the cycle before, so without the hold the
+  // core's own requests could take every slot that the pass waits for.
+  assign back_next = (back_q | replay_back | done_back) & ~(replay_taken | done_sent);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      back_q <= '0;
+      given_back <= '0;
+    end else begin
+      back_q <= back_next;
+      for (int c = 0; c < NUM_CORES; c++) begin
+        given_back[c] <= |back_next[c*NUM_IDS+:NUM_IDS];
+      end
     end
   end
 

@@ -88,6 +88,7 @@ package bd_trk_pkg;
     logic replay_back;
     logic done_load;
     logic done_sent;
+    logic done_back;
     core_vec_t snp_load;
     core_vec_t snp_count;
     logic data_write;

@@ -1351,6 +1351,29 @@ module tb;
     drain();
   endtask
 
+  // a write-back of a core whose port stays closed leaves every slot ask to the
+  // passes behind it, so back-to-back hits of other cores find their slots
+  task automatic test_closed_writeback();
+    way_t way;
+    int retries;
+    for (int k = 0; k < 8; k++) install(0, k, REQ_RDS, line(40 + k, 'hD00), GRANT_S, way);
+    drain();
+    core_block[6] = 1;
+    writeback(6, line(50, 'hD01), 0);
+    idle(6);
+    retries = slot_retries;
+    for (int k = 0; k < 8; k++) request(1 + k % 4, k / 4, REQ_RDS, line(40 + k, 'hD00));
+    while (src_q[SRC_NEW].size() != 0) @(posedge clk);
+    idle(12);
+    if (slot_retries != retries)
+      fail($sformatf("%0d hits lost their slot to the write-back of a closed core",
+                     slot_retries - retries));
+    if (src_q[SRC_WB].size() != 1) fail("write-back of a closed core issued");
+    core_block[6] = 0;
+    drain();
+    evt_log.delete();
+  endtask
+
   task automatic test_share();
     bank_evt_t e;
     // a flood of forwards to sets of their own still lets a request through
@@ -1655,6 +1678,7 @@ module tb;
     test_forwards();
     test_same_set();
     test_reservation();
+    test_closed_writeback();
     test_share();
     test_ecc();
     test_poison_burst();

@@ -108,6 +108,10 @@ module tb;
   logic [NUM_BANKS-1:0] wb_valid;
   logic [NUM_BANKS-1:0] wb_ready;
   pass_t wb_pass[NUM_BANKS];
+  logic [NUM_BANKS-1:0] wb_take;
+  logic [NUM_BANKS-1:0] wb_slot_q;
+  logic [NUM_BANKS-1:0] wb_slot_next;
+  core_t wb_slot_core[NUM_BANKS];
   logic [NUM_BANKS-1:0] evt_valid;
   bank_evt_t evt_data[NUM_BANKS];
   logic [NUM_CORES-1:0] trk_valid;
@@ -125,7 +129,10 @@ module tb;
     assign req_out[b].ready = bank_take[b];
     assign wb_valid[b] = wb_out[b].valid;
     assign wb_pass[b] = wb_out[b].pass;
-    assign wb_out[b].ready = wb_ready[b];
+    // like a bank, take a write-back of a full core only with a slot held for it
+    assign wb_out[b].ready = wb_ready[b] && (wb_slot_q[b] || !rsp_full[wb_pass[b].trk[TRK_W-1-:CORE_W]]);
+    assign wb_out[b].slot_held = wb_slot_q[b];
+    assign wb_take[b] = wb_valid[b] && wb_out[b].ready;
     assign evt[b].valid = evt_valid[b];
     assign evt[b].evt = evt_data[b];
   end
@@ -143,6 +150,8 @@ module tb;
   logic [NUM_TRK-1:0] model_await;
   logic [NUM_TRK-1:0] model_rel;
   line_addr_t [NUM_TRK-1:0] model_rel_addr;
+  core_vec_t model_given_back;
+  assign trk_alloc.given_back = model_given_back;
   assign trk_alloc.busy = model_busy;
   assign trk_alloc.await_ack = model_await;
   assign trk_alloc.rel_main = model_rel;
@@ -171,6 +180,9 @@ module tb;
   int bypass_hits;
   int held_reqs;
   int full_left_out;
+  int given_back_left_out;
+  int wb_full_passed;
+  int wb_seen[NUM_CORES];
   int past_busy_bank;
   int waited_behind_wb;
   int wb_done_count;
@@ -287,6 +299,9 @@ module tb;
       if (bank_valid[b] && rsp_full[bank_req[b].core])
         fail($sformatf("bank %0d offered a request of core %0d, whose buffer is full", b,
                        bank_req[b].core));
+      if (bank_valid[b] && model_given_back[bank_req[b].core])
+        fail($sformatf("bank %0d offered a request of core %0d, whose replay was given back", b,
+                       bank_req[b].core));
       if (bank_valid[b] && bank_take[b]) begin
         core_req_t got;
         core_req_t exp;
@@ -334,11 +349,26 @@ module tb;
       end
     end
 
-    // write-back passes
+    // write-back passes, and the slot a bank holds for the one on offer
     for (int b = 0; b < NUM_BANKS; b++) begin
-      if (wb_valid[b] && wb_ready[b]) begin
+      core_t offered;
+      offered = wb_pass[b].trk[TRK_W-1-:CORE_W];
+      if (wb_valid[b] && rsp_full[offered] && !wb_slot_q[b])
+        fail($sformatf("bank %0d offered a write-back of core %0d, whose buffer is full", b,
+                       offered));
+      if (wb_slot_q[b] && (!wb_valid[b] || offered != wb_slot_core[b]))
+        fail($sformatf("bank %0d holds a slot for core %0d and was offered another write-back", b,
+                       wb_slot_core[b]));
+      wb_slot_next[b] = wb_slot_q[b];
+      if (wb_take[b]) wb_slot_next[b] = 1'b0;
+      else if (wb_valid[b] && !rsp_full[offered] && $urandom_range(0, 2) == 0) begin
+        wb_slot_next[b] = 1'b1;
+        wb_slot_core[b] = offered;
+      end
+      if (wb_take[b]) begin
         int c;
         c = $clog2(wb_pass[b].cores);
+        wb_seen[c]++;
         if (wb_pass[b].kind != PASS_WB || wb_pass[b].cores != core_vec_t'(1 << c) ||
             !wb_pass[b].has_data || !wb_pass[b].dirty)
           fail($sformatf("bank %0d: malformed write-back pass", b));
@@ -405,6 +435,7 @@ module tb;
   endtask
 
   task automatic drive();
+    wb_slot_q = rst_n ? wb_slot_next : '0;
     // tracker model: the entry state changes are seen from the cycle after
     foreach (claimed_list[i]) model_busy[claimed_list[i]] = 1'b1;
     foreach (acked_list[i]) begin
@@ -523,6 +554,9 @@ module tb;
     for (int c = 0; c < NUM_CORES; c++) begin
       if (traffic_on && mode >= 2 && $urandom_range(0, 19) == 0) rsp_full[c] = !rsp_full[c];
       if (traffic_on && mode < 2 && $urandom_range(0, 3) == 0) rsp_full[c] = 1'b0;
+      if (traffic_on && mode >= 2 && $urandom_range(0, 29) == 0)
+        model_given_back[c] = !model_given_back[c];
+      if (traffic_on && mode < 2) model_given_back[c] = 1'b0;
     end
 
     // neighbours' ready
@@ -582,6 +616,9 @@ module tb;
     end
     evt_valid = '0;
     rsp_full = '0;
+    model_given_back = '0;
+    wb_slot_q = '0;
+    wb_slot_next = '0;
     bank_open = '1;
   endtask
 
@@ -733,26 +770,72 @@ module tb;
     core_req_valid[c] = 1'b0;
   endtask
 
-  // a core with a full response buffer does not hold the bank for the others
-  task automatic full_core_check();
+  // A core with a full response buffer does not hold the bank for the others, and
+  // neither does a core whose replay the tracker gave back.
+  task automatic left_out_check(input bit given_back, input int id);
+    string why;
     int waited;
-    rsp_full[3] = 1'b1;
-    send_one(3, 1, 2, 4);
+    why = given_back ? "whose replay was given back" : "whose response buffer is full";
+    if (given_back) model_given_back[3] = 1'b1;
+    else rsp_full[3] = 1'b1;
+    send_one(3, id, 2, 4);
     repeat (4) cycle();
-    if (bank_q[3][2].size() != 1) fail("request of a full core taken by its bank");
-    send_one(5, 0, 2, 4);
+    if (bank_q[3][2].size() != 1) fail($sformatf("request of a core %s taken by its bank", why));
+    send_one(5, id, 2, 4);
     waited = 0;
     while (bank_q[5][2].size() != 0 && waited < 6) begin
       cycle();
       waited++;
     end
-    if (bank_q[5][2].size() != 0) fail("bank held for a core whose response buffer is full");
+    if (bank_q[5][2].size() != 0) fail($sformatf("bank held for a core %s", why));
     repeat (20) cycle();
-    if (bank_q[3][2].size() != 1) fail("request of a full core taken by its bank");
+    if (bank_q[3][2].size() != 1) fail($sformatf("request of a core %s taken by its bank", why));
+    model_given_back[3] = 1'b0;
     rsp_full[3] = 1'b0;
     repeat (4) cycle();
-    if (bank_q[3][2].size() != 0) fail("request not taken once its core had a free line");
-    full_left_out++;
+    if (bank_q[3][2].size() != 0) fail($sformatf("request of a core %s not taken once released", why));
+    if (given_back) given_back_left_out++;
+    else full_left_out++;
+  endtask
+
+  // a write-back of a full core does not hold its bank's write-back pick
+  task automatic wb_full_core_check();
+    srsp_msg_t m;
+    int seen3;
+    int seen5;
+    int waited;
+    seen3 = wb_seen[3];
+    seen5 = wb_seen[5];
+    rsp_full[3] = 1'b1;
+    m.op = SRSP_WBDATA;
+    m.id = '0;
+    m.tag = '0;
+    m.addr = addr_in_bank(2);
+    m.data = random_line();
+    m.poison = '0;
+    m.fault = BEAT_OK;
+    send_q[3].push_back(m);
+    repeat (8) cycle();
+    m.addr = addr_in_bank(2);
+    m.data = random_line();
+    send_q[5].push_back(m);
+    waited = 0;
+    while (wb_seen[5] == seen5 && waited < 12) begin
+      cycle();
+      waited++;
+    end
+    if (wb_seen[5] == seen5) fail("write-back waited behind that of a full core");
+    repeat (20) cycle();
+    if (wb_seen[3] != seen3) fail("write-back of a full core taken without a slot");
+    rsp_full[3] = 1'b0;
+    waited = 0;
+    while (wb_seen[3] == seen3 && waited < 12) begin
+      cycle();
+      waited++;
+    end
+    if (wb_seen[3] == seen3) fail("write-back not taken once its core had a free line");
+    repeat (40) cycle();
+    wb_full_passed++;
   endtask
 
   // requests queued for a busy bank leave the port free for the other banks
@@ -807,6 +890,8 @@ module tb;
     bypass_hits = 0;
     held_reqs = 0;
     full_left_out = 0;
+    given_back_left_out = 0;
+    wb_full_passed = 0;
     past_busy_bank = 0;
     waited_behind_wb = 0;
     wb_done_count = 0;
@@ -832,14 +917,19 @@ module tb;
     core_srsp_data = '0;
     core_srsp_poison = '0;
     for (int b = 0; b < NUM_BANKS; b++) evt_data[b] = '0;
-    for (int c = 0; c < NUM_CORES; c++) req_seen_bank[c] = 0;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      req_seen_bank[c] = 0;
+      wb_seen[c] = 0;
+    end
     do_reset();
 
     bypass_check();
     id_checks();
     duplicate_check();
     release_record_check();
-    full_core_check();
+    left_out_check(1'b0, 1);
+    left_out_check(1'b1, 2);
+    wb_full_core_check();
     busy_bank_check();
 
     traffic_on = 1'b1;
@@ -870,6 +960,7 @@ module tb;
     req_traffic_on = 1'b0;
     mode = 0;
     rsp_full = '0;
+    model_given_back = '0;
     repeat (300) cycle();
     for (int c = 0; c < NUM_CORES; c++) begin
       if (expect_out[c].size() != 0 || send_q[c].size() != 0)
@@ -882,7 +973,7 @@ module tb;
     end
     if (err_expect.size() != 0) fail($sformatf("%0d request errors never logged", err_expect.size()));
     if (waited_behind_wb == 0 || held_reqs < 2 || decoys == 0 || full_left_out == 0 ||
-        past_busy_bank == 0)
+        given_back_left_out == 0 || wb_full_passed == 0 || past_busy_bank == 0)
       fail($sformatf("corner not reached: behind wb %0d held %0d", waited_behind_wb, held_reqs));
     finish("io_core_ingress", $sformatf(
            "%0d requests, %0d snoop responses, %0d errors, %0d held, %0d behind a write-back",

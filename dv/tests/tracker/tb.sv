@@ -431,6 +431,7 @@ module tb;
   // response buffers full, and cores whose replays the bank model refuses
   core_vec_t rsp_full_d;
   bit refuse_replay[NUM_CORES];
+  bit refuse_done[NUM_CORES];
   bit full_random;
   logic [BEATS-1:0] force_poison[NUM_CORES];
   bit follow_up[NUM_TRK];
@@ -1528,6 +1529,12 @@ module tb;
     return rsp_full_d[core] || refuse_replay[core];
   endfunction
 
+  // nor a snoop completion of such a core, which needs a response line too
+  function automatic bit done_refused(input pass_t pass);
+    core_t core = trk_core(int'(pass.trk));
+    return pass.kind == PASS_SNPDONE && (rsp_full_d[core] || refuse_done[core]);
+  endfunction
+
   // P0 picks among the passes offered in this cycle and shows the one entering P1 at the next
   // edge to the tracker's copy
   task automatic drive_p1();
@@ -1539,10 +1546,10 @@ module tb;
       // completions, then testbench passes, then replays
       sel[b] = 0;
       if (p1_open[b] && (!p1_valid[b] || eager_sel || urand(0, 3) != 0)) begin
-        if (done_valid[b] && urand(0, 1) == 0) sel[b] = 1;
+        if (done_valid[b] && urand(0, 1) == 0 && !done_refused(done_pass[b])) sel[b] = 1;
         else if (tb_queue[b].size() > 0 && tb_queue[b][0].kind != PASS_REQ && !fill_held(b))
           sel[b] = 3;
-        else if (done_valid[b]) sel[b] = 1;
+        else if (done_valid[b] && !done_refused(done_pass[b])) sel[b] = 1;
         else if (replay_valid[b] && urand(0, 2) != 0 && !replay_refused(replay_pass[b])) sel[b] = 2;
         else if (tb_queue[b].size() > 0 && !fill_held(b)) sel[b] = 3;
       end
@@ -2167,6 +2174,7 @@ module tb;
       port_alloc[c] = 1'b0;
       hold_ack[c] = 1'b0;
       refuse_replay[c] = 1'b0;
+      refuse_done[c] = 1'b0;
       rsp_full_d[c] = 1'b0;
       hold_snoop[c] = 1'b0;
       force_poison[c] = '0;
@@ -2642,13 +2650,23 @@ module tb;
           "expected one replay after the retirement, saw %0d", replay_count[t]));
   endtask
 
+  // until entry t's replay or completion is offered to its bank
+  task automatic wait_offered(input bit done, input int bank, input int t, input int limit);
+    int waited = 0;
+    while (!(done ? (done_valid[bank] && int'(done_pass[bank].trk) == t) :
+             (replay_valid[bank] && int'(replay_pass[bank].trk) == t)) && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(waited < limit, $sformatf("entry %0d was never offered", t));
+  endtask
+
   task automatic case_full_core_replay();
     line_addr_t a = pool[1];
     line_addr_t b = pool[5];
     int t_full = entry(2, 0);
     int t_other = entry(5, 0);
     int bank = int'(addr_bank(a));
-    int waited;
     wbb_t entry_wbb;
     $display("tb: a replay of a full core gives way to other cores' replays");
     clear_model();
@@ -2665,21 +2683,57 @@ module tb;
     issue(5, 0, REQ_RDS, b);
 
     // core 2's replay waits in the register, then its buffer fills
-    waited = 0;
-    while (!(replay_valid[bank] && int'(replay_pass[bank].trk) == t_full) && waited < 200) begin
-      @(posedge clk);
-      waited++;
-    end
-    check(waited < 200, "the first replay was never offered");
+    wait_offered(1'b0, bank, t_full, 200);
     rsp_full_d[2] <= 1'b1;
     wait_cycles(150);
     check(replay_count[t_other] == 1 && replay_count[t_full] == 0, $sformatf(
           "with core 2 full, replays: core 5 %0d, core 2 %0d, expected 1 and 0",
           replay_count[t_other], replay_count[t_full]));
+    // ingress is told to hold core 2's new requests until the replay is in
+    check(alloc.given_back === 8'b0000_0100, $sformatf(
+          "with core 2's replay given back, given_back %b, expected core 2 alone",
+          alloc.given_back));
     refuse_replay[2] = 1'b0;
     rsp_full_d[2] <= 1'b0;
     wait_idle(2000);
     check(replay_count[t_full] == 1, "the full core's replay never went once it had room");
+    check(alloc.given_back === '0, "given_back still set after the replay went");
+  endtask
+
+  task automatic case_full_core_completion();
+    line_addr_t a = pool[1];
+    line_addr_t b = pool[5];
+    int t_full = entry(2, 1);
+    int t_other = entry(5, 1);
+    int bank = int'(addr_bank(a));
+    $display("tb: a completion of a full core gives way to other cores' completions");
+    clear_model();
+    check(addr_bank(b) == addr_bank(a), "the two lines must share a bank");
+    set_line(a, CL_M, 8'b0000_0001, 1'b1, 0);
+    set_line(b, CL_M, 8'b0000_0010, 1'b1, 1);
+    refuse_done[2] = 1'b1;
+    hold_snoop[1] = 1'b1;
+    @(posedge clk);
+    issue(2, 1, REQ_RDX, a);
+    issue(5, 1, REQ_RDX, b);
+
+    // core 2's completion waits in the register, then its buffer fills
+    wait_offered(1'b1, bank, t_full, 300);
+    rsp_full_d[2] <= 1'b1;
+    wait_cycles(4);
+    release_snoop(1);
+    wait_cycles(150);
+    check(req[t_other].granted && !req[t_full].granted, $sformatf(
+          "with core 2 full, granted: core 5 %0d, core 2 %0d, expected 1 and 0",
+          req[t_other].granted, req[t_full].granted));
+    check(alloc.given_back === 8'b0000_0100, $sformatf(
+          "with core 2's completion given back, given_back %b, expected core 2 alone",
+          alloc.given_back));
+    refuse_done[2] = 1'b0;
+    rsp_full_d[2] <= 1'b0;
+    wait_idle(2000);
+    check(grant_order.size() == 2, "the full core's completion never went once it had room");
+    check(alloc.given_back === '0, "given_back still set after the completion went");
   endtask
 
   task automatic case_eight_cores();
@@ -3530,6 +3584,7 @@ module tb;
         "release_by_event": `RUN_CASE(case_release_by_event())
         "p1_hold": `RUN_CASE(case_p1_hold())
         "full_core_replay": `RUN_CASE(case_full_core_replay())
+        "full_core_completion": `RUN_CASE(case_full_core_completion())
         "reset_in_p1": `RUN_CASE(case_reset_in_p1())
         "snoop_data_race": `RUN_CASE(case_snoop_data_race())
         "poisoned_snoop": `RUN_CASE(case_poisoned_snoop())
@@ -3546,6 +3601,7 @@ module tb;
       `RUN_CASE(case_victim_upgrade())
       `RUN_CASE(case_wbb_wait())
       `RUN_CASE(case_full_core_replay())
+      `RUN_CASE(case_full_core_completion())
       `RUN_CASE(case_eight_cores())
       `RUN_CASE(case_forward_order())
       `RUN_CASE(case_forward_missing_owner())

@@ -1076,11 +1076,11 @@ each takes a bank pass and answers a WbAck.
      - Full build
      - Reduced build
    * - RdS of 1,024 and 1,600 lines shared with another cluster
-     - 3.475 and 3.498
-     - 3.268 and 3.244
+     - 3.522 and 3.494
+     - 3.259 and 3.350
    * - 25% RdX on 1,024 and 1,600 lines held dirty by the cluster alone
-     - 2.304 and 2.162
-     - 2.209 and 2.159
+     - 2.332 and 2.176
+     - 2.230 and 2.195
 
 The figures are accesses a cycle from ``top_hit_throughput`` and
 ``top_hit_throughput_reduced``. The reduced build loses about 7% of its bank

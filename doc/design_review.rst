@@ -499,7 +499,8 @@ requirements and the changed sections of ``design.rst``.
      - The tracker shows ingress, per core, that a replay or completion of
        the core was given back (``given_back``), and ingress leaves that
        core's new requests out of the picks until it is taken.
-     - PENDING_OR04
+     - ``io_core_ingress`` (``left_out_check``), ``tracker``
+       (``case_full_core_replay``)
    * - OR-05
      - Core A's port stays closed and its write-back waits at P0. It asks
        for a slot every other cycle, so the pass in P1 cannot ask, reaches
@@ -507,7 +508,7 @@ requirements and the changed sections of ``design.rst``.
        meet the same phase every time.
      - serious
      - A write-back of a core whose ``rsp_full`` is set does not ask.
-     - PENDING_OR05
+     - ``bank`` (``test_closed_writeback``)
    * - OR-06
      - The two changes to the RAC's request offers were written separately
        and stated different conditions for sending an entry's next request.

@@ -17,12 +17,13 @@ Targets and tests
    * - Item
      - Reason
    * - Remote reads of random lines through a 120-cycle fabric reach
-       0.4985, 0.4995 and 0.4992 line per cycle in the full build and
-       0.4977, 0.4991 and 0.4987 in the reduced one (seeds 1 to 3), below
+       0.4983, 0.4964 and 0.4972 line per cycle in the full build and
+       0.4975, 0.4982 and 0.4970 in the reduced one (seeds 1 to 3), below
        the target of 0.5 (``top_remote_random``,
-       ``top_remote_random_reduced``, both marked ``known``).
+       ``top_remote_random_reduced``, both marked ``known``). Two attempts
+       were made.
      - The block cycles of a read in the middle of the stream add up to
-       6.31 to 6.58 against the 6 that the round trip leaves. Most of the
+       6.40 to 6.72 against the 6 that the round trip leaves. Most of the
        excess comes from the two P0 cycles of each fill, its issue and its
        tag write two cycles later, which go ahead of new requests in the
        fill's bank (``design.rst``, Budgets). A request delayed there meets
@@ -30,24 +31,37 @@ Targets and tests
        port. A bank whose fill tag write does not take a P0 cycle, or that
        takes new requests ahead of fills, would remove most of it. Neither
        change is made.
+   * - The block cycles of a streamed remote read add up to 6.61, 6.53 and
+       6.34 on seeds 1 to 3 of ``top_remote_bw`` (5.45 + 1.16, 5.40 + 1.13
+       and 5.26 + 1.08) against the 6 that the round trip leaves.
+     - The means include the start of the run, when all 64 IDs ask at once
+       and the REQ port sends one GetS a cycle. The rate of 0.501, 0.501 and
+       0.502 line per cycle still meets the target, because it is taken over
+       the middle 80% of the reads. The request-to-GetS figure was 4.68 to
+       4.74 with the ingress of two-deep bank queues and the RAC's present
+       request order, and rose when ingress took per-ID slots. Where the
+       cycle goes was not traced.
    * - Seven wires of ``bd_bank`` end closer to the edge of its die than a
        block abutting the bank allows (``make pnr-bd_bank``).
      - The first is on M4 at the pin ``replay.pass[24]`` on the right
        edge. The router warns of them but counts no DRC violation, because
        nothing abuts the bank in its own layout. No layout yet places a
        block against the bank, as neither whole build is laid out.
-   * - Random hits with 25% RdX reach 2.304 and 2.162 accesses a cycle in
-       the full build and 2.209 and 2.159 in the reduced one, on 1,024 and
-       1,600 lines, against 3.2 (``top_hit_throughput`` and
-       ``top_hit_throughput_reduced``, seed 1, marked ``known``). Their read
-       hits meet the target.
+   * - Random hits with 25% RdX reach 2.314 and 2.181 accesses a cycle in
+       the full build and 2.237 and 2.109 in the reduced one, on 1,024 and
+       1,600 lines, against 3.2 (``top_hit_rdx`` and ``top_hit_rdx_reduced``,
+       seed 1, marked ``known``). Random read hits meet the target
+       (``top_hit_throughput``, ``top_hit_throughput_reduced``).
      - The cores drop DataE copies silently, so about a third of the
        requests find the line still listed for another core and need a snoop
        and a completion pass, and every DataM comes back as a write-back
        pass. At 1.3 bank passes an access, counted by a probe that is not
        part of the test, the four banks would carry about 3.1 accesses a
        cycle of this mix with every bank cycle used, and they issue in 71%
-       of their cycles (``design.rst``, Budgets).
+       of their cycles (``design.rst``, Budgets). One design change was
+       measured against this mix (per-ID request slots, full cores left out
+       of the picks and a fifth response line), and a second was not made,
+       because the bank passes that the mix needs set the limit.
    * - Neither whole build is laid out.
      - At 847,831 and 802,585 cells each is far past the size the flow
        takes whole, so layout runs unit by unit.
@@ -69,16 +83,6 @@ Design weaknesses
        entries, and each release engine compares its line with the same
        lines. Those wires, not the cells, set the core, because global
        routing did not converge on a core of 292 um.
-   * - A write-back of a core whose response buffer is full holds its
-       bank's write-back pick, and a ``PASS_SNPDONE`` of such a core holds
-       the tracker's completion register of its bank, until the core takes
-       a response.
-     - Found by reading the design. Ingress keeps its grant on the
-       write-back while the bank asks for its slot, and the completion
-       register keeps its pass while the bank refuses it. Write-backs and
-       completions of other cores in that bank wait as long as the core
-       keeps its response port closed. Requests and replays no longer wait
-       in this way.
    * - ``bd_core_egress`` takes 136,902 cells and 24,320 flops with five
        response lines a core, against 106,947 and 19,748 with four
        (``make synth-unit UNIT=bd_core_egress``).

@@ -1077,21 +1077,22 @@ each takes a bank pass and answers a WbAck.
      - Full build
      - Reduced build
    * - RdS of 1,024 and 1,600 lines shared with another cluster
-     - 3.522 and 3.494
-     - 3.259 and 3.350
+     - 3.487 and 3.483
+     - 3.392 and 3.374
    * - 25% RdX on 1,024 and 1,600 lines held dirty by the cluster alone
-     - 2.332 and 2.176
-     - 2.230 and 2.195
+     - 2.314 and 2.181
+     - 2.237 and 2.109
 
 The figures are accesses a cycle from ``top_hit_throughput`` and
-``top_hit_throughput_reduced``. The reduced build loses about 7% of its bank
+``top_hit_throughput_reduced`` for RdS, and from ``top_hit_rdx`` and
+``top_hit_rdx_reduced`` for the RdX mix. The reduced build loses about 7% of its bank
 cycles to the P1 set hold, because a random pass meets one of the three
 older passes in its set about four times as often with 64 sets as with 256.
 The RdX mix falls short of the 3.2 of the requirements. Each core drops its
 DataE copies silently, so about a third of the requests find the line still
 listed for another core and need a snoop and a completion pass, and each
 DataM returns as a write-back pass. A count of bank issues over the RdX runs
-of ``top_hit_throughput_reduced``, which the test does not report, gave 1.3
+of ``top_hit_rdx_reduced``, which the test does not report, gave 1.3
 passes an access, so even with every bank cycle used the four banks would
 carry about 3.1 accesses a cycle of that mix. The banks issued in 71% of
 their cycles.
@@ -1198,63 +1199,63 @@ random tests.
      - GrantAck to request
    * - ``top_remote_bw``
      - 1
-     - 0.504
-     - 4.68
-     - 1.05
+     - 0.501
+     - 5.45
+     - 1.16
      - 0.00
    * - ``top_remote_bw``
      - 2
-     - 0.504
-     - 4.74
-     - 1.04
+     - 0.501
+     - 5.40
+     - 1.13
      - 0.00
    * - ``top_remote_bw``
      - 3
-     - 0.504
-     - 4.67
-     - 1.04
+     - 0.502
+     - 5.26
+     - 1.08
      - 0.00
    * - ``top_remote_random``
      - 1
-     - 0.4985
-     - 5.17
-     - 1.14
+     - 0.4983
+     - 5.29
+     - 1.11
      -
    * - ``top_remote_random``
      - 2
-     - 0.4995
-     - 5.19
-     - 1.17
+     - 0.4964
+     - 5.51
+     - 1.19
      -
    * - ``top_remote_random``
      - 3
-     - 0.4992
-     - 5.14
-     - 1.19
+     - 0.4972
+     - 5.38
+     - 1.21
      -
    * - ``top_remote_random_reduced``
      - 1
-     - 0.4977
-     - 5.38
+     - 0.4975
+     - 5.49
+     - 1.15
+     -
+   * - ``top_remote_random_reduced``
+     - 2
+     - 0.4982
+     - 5.40
      - 1.20
      -
    * - ``top_remote_random_reduced``
-     - 2
-     - 0.4991
-     - 5.19
-     - 1.17
-     -
-   * - ``top_remote_random_reduced``
      - 3
-     - 0.4987
-     - 5.28
-     - 1.17
+     - 0.4970
+     - 5.51
+     - 1.21
      -
    * - ``top_remote_bw_reorder``
      - 1
-     - 0.492
-     - 6.91
-     - 1.23
+     - 0.491
+     - 7.37
+     - 1.26
      - 0.00
    * - ``top_remote_latency``
      - 1

@@ -1298,13 +1298,13 @@ build are these, by the synthesis estimate of the layout
 
    * - Path
      - Slack
-   * - the address of a tracker lookup through the locked ways of a bank's
-       P1 victim choice to the bank's P2 victim address
-     - +89 ps
-   * - a bank's P1 pass register to its P2 victim entry
-     - +90 ps
+   * - a tracker entry through ingress's request check, a bank's P0 and
+       slot request to the egress's slot state
+     - +44 ps
+   * - ``rst_n`` to ``core_snp_valid``
+     - +111 ps
    * - ``fab_dat_in_msg`` to the fabric in's DAT syndrome register
-     - +104 ps
+     - +131 ps
 
 No path runs through the tracker or the snoop data buffer from an input port
 to an output port. Every unit's layout takes the port budgets of the

@@ -418,28 +418,28 @@ from ``make synth-unit UNIT=...`` for the units.
      - Slack (ps)
      - Target
    * - full, 1 MiB
-     - 859,499
-     - 130,791
+     - 916,149
+     - 135,619
      - 192
-     - +89
+     - +44
      - ``make synth-full``
    * - reduced, 256 KiB
-     - 799,308
-     - 119,525
+     - 858,181
+     - 124,353
      - 104
-     - +19
+     - +30
      - ``make synth-reduced``
    * - ``bd_bank``
-     - 44,860
-     - 8,091
+     - 42,763
+     - 8,096
      - 40
-     - +13
+     - +20
      - ``make synth-unit UNIT=bd_bank``
    * - ``bd_tracker``
-     - 263,873
-     - 20,156
+     - 265,003
+     - 20,236
      - 0
-     - +16
+     - +21
      - ``make synth-unit UNIT=bd_tracker``
    * - ``bd_tracker`` with its lookups through from port to port and the
        snoop data buffer
@@ -455,10 +455,10 @@ from ``make synth-unit UNIT=...`` for the units.
      - +420
      - ``make synth-unit UNIT=bd_snp_data``
    * - ``bd_rac``
-     - 91,929
-     - 13,604
+     - 101,021
+     - 13,883
      - 9
-     - +25
+     - +22
      - ``make synth-unit UNIT=bd_rac``
    * - ``bd_fwd``
      - 44,229
@@ -473,16 +473,16 @@ from ``make synth-unit UNIT=...`` for the units.
      - +7
      - ``make synth-unit UNIT=bd_wbb``
    * - ``bd_core_ingress``
-     - 106,703
-     - 25,156
+     - 115,470
+     - 24,996
      - 0
-     - +21
+     - +16
      - ``make synth-unit UNIT=bd_core_ingress``
    * - ``bd_core_egress``
-     - 106,945
-     - 19,748
+     - 136,501
+     - 24,320
      - 0
-     - +13
+     - +44
      - ``make synth-unit UNIT=bd_core_egress``
    * - ``bd_fab_in``
      - 10,017
@@ -491,16 +491,16 @@ from ``make synth-unit UNIT=...`` for the units.
      - +137
      - ``make synth-unit UNIT=bd_fab_in``
    * - ``bd_fab_out``
-     - 13,833
-     - 1,921
+     - 14,325
+     - 1,967
      - 0
-     - +28
+     - +12
      - ``make synth-unit UNIT=bd_fab_out``
    * - ``bd_regs``
-     - 5,592
+     - 5,993
      - 1,149
      - 0
-     - +5
+     - +25
      - ``make synth-unit UNIT=bd_regs``
    * - ``bd_reset_ctl``
      - 912
@@ -629,44 +629,42 @@ timing-assembled`` does.
      - Slack (ps)
      - Depth
    * - full
-     - ``u_tracker.g_bank_io[2].u_lookup.addr_q[2]``
-     - ``g_bank[2].u_bank.u_front.pipe.p2_victim_addr[26]``
-     - +89
-     - 48
+     - ``u_tracker.g_entry[53].u_entry.q[182]``
+     - ``u_egress.u_buffer.slot_state_q[70]``
+     - +44
+     - 54
+   * - full
+     - ``rst_n``
+     - ``core_snp_valid[7]``
+     - +111
+     - 6
    * - reduced
-     - ``u_tracker.g_entry[29].u_entry.q[179]``
-     - ``u_egress.u_buffer.turn_q[4]``
-     - +19
-     - 62
-   * - reduced
-     - ``g_bank[3].u_bank.u_back.evt.evt[87]``
-     - ``core_rsp_valid[3]``
-     - +47
-     - 26
+     - ``u_tracker.g_entry[7].u_entry.q[158]``
+     - ``u_egress.u_buffer.slot_state_q[54]``
+     - +30
+     - 58
    * - ``bd_tracker``
-     - ``u_srsp.in_valid_q[0]``
+     - ``u_srsp.in_valid_q[2]``
      - ``snp_data.wr_valid``
-     - +16
+     - +21
      - 29
    * - ``bd_tracker``
-     - ``g_bank_io[1].u_lookup.addr_q[14]``
-     - ``lookup[1].trk_locked_ways[13]``
-     - +54
-     - 18
+     - ``g_bank_io[3].u_lookup.addr_q[3]``
+     - ``lookup[3].trk_locked_ways[12]``
+     - +26
+     - 21
    * - ``bd_snp_data``
      - ``ctl.wr_core[0]``
      - the write data of a regfile
      - +420
      - 6
 
-The worst path of the full build runs from the address register of a
-tracker lookup through the locked ways that the tracker gives the bank's
-P1 victim choice to the bank's P2 victim address. The worst of the reduced
-build runs from a tracker entry to the egress's turn register, between the
-same two units as the worst path of the assembled estimate (see Assembled
-timing results), and its second from a bank's event register to the core
-response valid outputs. Depth counts the cells between the launching
-register or port and the end.
+The worst path of both builds runs from a tracker entry through the view of
+the entry that ingress reads, the request check, the bank's P0 and its slot
+request to the egress's slot state, across four units in one cycle. It is
+the path that the assembled timing finds worst after layout (see Assembled
+timing results). Depth counts the cells between the launching register or
+port and the end.
 
 Before the tracker answered its lookups from its own registers, ``make
 synth-unit UNIT=bd_tracker`` found 172 outputs reached from its inputs: the
@@ -686,18 +684,10 @@ to four threads (``PNR_THREADS``). Figures are for the routed design with
 extracted parasitics, and cells leave out fillers, taps and decaps. The last
 column names the commit that the layout was made at.
 
-``bd_fab_in``, ``bd_snp_data``, ``bd_fwd`` and ``bd_core_egress`` were laid
-out under the present constraints, with the driving cell, clock edge and
-load of every port, from the RTL files, package and interfaces of this
-release. The other eight units were laid out under the earlier constraints,
-which gave their ports delays alone, and have not been laid out again. For
-``bd_bank`` and ``bd_tracker`` the RTL files, the package and the interfaces
-are the same at that commit as in this release (``git diff COMMIT HEAD`` on
-them is empty). The other six were laid out before the package and three
-interfaces gained the tracker's control-only types and signals. For each of
-them ``make synth-unit UNIT=...`` at 1884a30, whose RTL files, package and
-interfaces are those of its layout, and at this release, under the
-constraints of that time, give the same netlist byte for byte.
+Every unit was laid out under the present constraints, with the driving
+cell, clock edge and load of every port. For each unit whose layout commit is
+older than this release, ``make synth-unit UNIT=...`` at this release gives
+the same netlist byte for byte as the synthesis that its layout used.
 
 .. list-table::
    :header-rows: 1
@@ -712,23 +702,23 @@ constraints of that time, give the same netlist byte for byte.
      - Cells
      - Commit
    * - ``bd_bank``
-     - +137.7
-     - +55.8
-     - +519.2
-     - +16.1
+     - +81.3
+     - +66.6
+     - +499.2
+     - +16.2
      - 0
      - 0
-     - 79,505
-     - 41a664e
+     - 78,662
+     - 7d91e7c
    * - ``bd_tracker``
-     - +71.3
-     - +50.1
-     - +803.3
-     - +28.3
+     - +70.3
+     - +70.6
+     - +806.3
+     - +26.8
      - 0
      - 0
-     - 376,071
-     - 6024244
+     - 372,344
+     - 7d91e7c
    * - ``bd_snp_data``
      - +1,148.5
      - +31.4
@@ -739,14 +729,14 @@ constraints of that time, give the same netlist byte for byte.
      - 38,692
      - 43b9d07
    * - ``bd_rac``
-     - +29.8
-     - +29.6
-     - +528.3
-     - +10.5
+     - +32.0
+     - +38.9
+     - +534.7
+     - +10.6
      - 0
      - 0
-     - 113,678
-     - 3366ad0
+     - 121,811
+     - 75af23f
    * - ``bd_fwd``
      - +216.0
      - +13.0
@@ -757,32 +747,32 @@ constraints of that time, give the same netlist byte for byte.
      - 73,315
      - 43b9d07
    * - ``bd_wbb``
-     - +235.7
-     - +17.0
-     - +654.3
-     - +7.5
+     - +177.2
+     - +29.8
+     - +614.7
+     - +10.9
      - 0
      - 0
-     - 29,952
-     - ac405e5
+     - 30,105
+     - 4a69d14
    * - ``bd_core_ingress``
-     - +34.9
-     - +31.6
-     - +530.6
-     - +9.3
+     - ING_WS
+     - ING_WH
+     - ING_BS
+     - ING_BH
      - 0
      - 0
-     - 178,566
-     - 77982cf
+     - ING_CELLS
+     - 7d91e7c
    * - ``bd_core_egress``
-     - +584.4
-     - +36.1
-     - +810.3
-     - +11.8
+     - +468.1
+     - +47.3
+     - +756.3
+     - +20.5
      - 0
      - 0
-     - 133,185
-     - cdbe146
+     - 167,099
+     - 75af23f
    * - ``bd_fab_in``
      - +702.5
      - +31.3
@@ -793,35 +783,34 @@ constraints of that time, give the same netlist byte for byte.
      - 12,268
      - 43b9d07
    * - ``bd_fab_out``
-     - +551.7
-     - +41.4
-     - +832.1
-     - +17.6
+     - +469.9
+     - +53.4
+     - +754.7
+     - +22.9
      - 0
      - 0
-     - 17,951
-     - 915d9a1
+     - 18,235
+     - 118c27d
    * - ``bd_regs``
-     - +354.7
-     - +39.7
-     - +760.4
-     - +18.6
+     - +344.4
+     - +77.1
+     - +735.8
+     - +33.7
      - 0
      - 0
-     - 6,749
-     - ac405e5
+     - 7,143
+     - 118c27d
    * - ``bd_reset_ctl``
-     - +946.9
-     - +24.4
-     - +995.3
-     - +12.4
+     - +921.1
+     - +26.0
+     - +982.8
+     - +10.1
      - 0
      - 0
-     - 1,093
-     - ac405e5
+     - 1,049
+     - 4a69d14
 
-The ``bd_bank`` layout was made at d90ec04, whose RTL also names the bank's
-P2 event valid once (62a4e4e). Every macro of the bank has all its pins on
+Every macro of the bank has all its pins on
 its left edge, on M4, between its own M4 supply straps, and the macros are
 placed by hand. The 30 data arrays (``fakeram7_2048x39``) fill the four
 corners, row 0 at the top and row 1 at the bottom, columns 0 to 7 on the
@@ -842,79 +831,19 @@ from the straps' ends to the obstruction, leaves only access on M4 from the
 channel, and the layout routes with no violation.
 
 ``bd_tracker`` is laid out whole at full size from the flat netlist of its
-own synthesis, with no macro and no pin constraint. Its lookups answer from
-its own registers, so no path runs from port to port, and its ports carry
-no line data (6,489 pins). The layout at 6024244 (``make pnr-bd_tracker
-PNR_THREADS=5``) routes every net with no router DRC violation and meets
-setup and hold at both corners. It took 28.5 minutes, and the detailed
-router peaked at 9.8 GB.
+own synthesis, with no macro and no pin constraint, at a core utilization of
+20% and a placement density of 0.45 (``syn/pnr/bd_tracker.mk``). Its
+lookups answer from its own registers, so no path runs from port to port,
+and its ports carry no line data. The same cells at a core utilization of
+40% and a placement density of 0.6 (a core of 292 um) were stopped in
+global routing with an overflow of 342,673 tracks, because every entry's
+lines run to the compares of all four lookups and release engines.
 
-.. list-table:: Layout of ``bd_tracker`` at 6024244
-   :header-rows: 1
+``bd_snp_data`` takes a hold margin of 30 ps. With 10 ps and 20 ps its
+layouts missed hold by 1.1 ps at BC and by 0.6 ps at WC, on a capture
+register's data input from an SRSP data port.
 
-   * - Step
-     - Result
-     - Time (min)
-     - Peak memory (GB)
-   * - floorplan, taps and power grid
-     - core of 170,763 um2 at a core utilization of 20%
-     - 0.2
-     - 2.6
-   * - global placement
-     - timing-driven, placement density 0.45
-     - 7.0
-     - 5.3
-   * - repair and detailed placement
-     - legal, 24.5% of the core
-     - 1.8
-     - 4.2
-   * - clock tree and repair
-     - 208 hold buffers
-     - 3.3
-     - 6.6
-   * - global routing and repair
-     - overflow of 32,401 tracks on edges that all have free tracks, 13.1%
-       of the die above what detailed routing can fill; setup at WC missed
-       by 115.9 ps on 68 ends before repair and met by 78.0 ps after it;
-       4,835 hold buffers
-     - 6.2
-     - 6.8
-   * - detailed routing
-     - 118,729 violations after the first pass, none at the end
-     - 6.5
-     - 9.8
-   * - fill, final report and GDS merge
-     - 376,071 cells
-     - 3.6
-     - 5.0
-
-The worst setup ends at WC are the lookup outputs (``lookup[3].trk_owner[2]``,
-+71.3 ps against the output budget), and among the registers the snoop
-slots (``u_snoop.snp_q[7][48]``, +141.3 ps). The same RTL and settings at a
-core utilization of 40% and a placement density of 0.6 (a core of 292 um)
-were stopped in global routing, which had an overflow of 342,673 tracks on
-280,450 edges after 17 of its 30 extra iterations. Setup at WC had been met
-after the clock tree.
-
-The two earlier layouts of the tracker, made before its lookups answered
-from its own registers and before its line data moved to ``bd_snp_data``,
-did not sign off. The second (``make pnr-bd_tracker`` at 725a93a, a die of
-420 um set by 14,656 pins) routed with no DRC violation but missed setup at
-WC by 567.4 ps on 1,445 ends, at the lookup outputs, whose paths ran from
-port to port, and at the release engines' line address registers
-(``b_addr_q``, -370.0 ps). The first stopped at global routing on
-regfile pins that the macro script had set off the M4 tracks.
-
-``bd_snp_data`` was laid out four times by ``make pnr-bd_snp_data``. The
-first, before the unit took ``rst_n`` for its checker, signed off. The
-second and third missed hold by 1.1 ps at BC and by 0.6 ps at WC, on a
-capture register's data input from an SRSP data port, with hold margins of
-10 ps and 20 ps. The fourth had a margin of 30 ps, and the fifth, under
-the present constraints with the same margin, is the one in the table.
-
-The bank was laid out again at 41a664e, after it gained the outputs that
-show the tracker the pass entering P1, with the settings of the signed-off
-layout below.
+The bank's macro placement was chosen from these layouts:
 
 .. list-table:: Layouts of ``bd_bank``
    :header-rows: 1

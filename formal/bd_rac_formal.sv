@@ -20,6 +20,9 @@ module bd_rac_formal
     input fab_hdr_t rsp_hdr,
     input logic [NUM_RAC-1:0] fin_active,
     input logic [NUM_RAC-1:0] fin_busy,
+    input logic [NUM_RAC-1:0] fin_unblock_out,
+    input logic unblock_left,
+    input rac_idx_t unblock_left_entry,
     input logic [NUM_RAC-1:0][GEN_W-1:0] fin_gen,
     input logic [NUM_RAC-1:0][ATTEMPT_W-1:0] fin_attempt,
     input line_addr_t [NUM_RAC-1:0] fin_addr,
@@ -123,7 +126,10 @@ module bd_rac_formal
   assign rsp_in.poison = 1'b0;
 
   assign fin.active = fin_active;
-  assign fin.busy = fin_busy;
+  assign fin.busy = fin_busy | fin_unblock_out;
+  assign fin.unblock_out = fin_unblock_out;
+  assign fin.unblock_left = unblock_left;
+  assign fin.unblock_left_entry = unblock_left_entry;
   assign fin.gen = fin_gen;
   assign fin.attempt = fin_attempt;
   assign fin.addr = fin_addr;

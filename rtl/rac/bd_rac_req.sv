@@ -162,7 +162,7 @@ module bd_rac_req
   // its own copy of each P2 miss so that the offer starts from its registers
   // and not from the bank's event port.
   logic [NUM_BANKS-1:0] late_miss_q;
-  bank_evt_t late_evt_q[NUM_BANKS];
+  bank_evt_t [NUM_BANKS-1:0] late_evt_q;
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_late
     logic busy;

@@ -4815,7 +4815,7 @@ module bd_tb_tests
   `BD_TEST("log_same_cycle", test_log_same_cycle())
   `BD_TEST("esc_threshold_write", test_esc_threshold_write())
 
-`include "bd_tb_tests_perf.svh"
+`include "dv/tb/bd_tb_tests_perf.svh"
 
 `undef BD_TEST
 

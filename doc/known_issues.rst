@@ -62,9 +62,25 @@ Targets and tests
        measured against this mix (per-ID request slots, full cores left out
        of the picks and a fifth response line), and a second was not made,
        because the bank passes that the mix needs set the limit.
-   * - Neither whole build is laid out.
-     - At 847,831 and 802,585 cells each is far past the size the flow
-       takes whole, so layout runs unit by unit.
+   * - The block assembled from the unit layouts misses 384 MHz: setup by
+       2,160.5 ps at WC, hold by 363.0 ps at WC and by 86.0 ps at BC
+       (``make timing-assembled``, ``synthesis.rst``, Assembled timing
+       results).
+     - The setup paths between units cross three or four units in one
+       cycle (a bank's P2 miss through the RAC to the fabric out's REQ
+       buffer, a tracker entry through ingress and a bank to the egress slot
+       state). Each unit meets its own port budgets, and the flat synthesis
+       meets the paths (+44 ps), but the unit netlists are built only to
+       their budgets. A register at a unit border would add a cycle to the
+       miss and request paths and is not made. The hold misses come from the
+       spread of the units' own clock trees (about 150 ps to 480 ps), which
+       no top clock tree balances.
+   * - The top's wires and clock are not laid out.
+     - The assembled timing gives each top net 8.65 fF, with no resistance
+       and no repeater, and brings the clock to every unit's ``clk`` pin at
+       the same time. Neither whole build is laid out: at 916,149 and
+       858,181 cells each is far past the size the flow takes whole, so
+       layout runs unit by unit.
 
 Design weaknesses
 -----------------

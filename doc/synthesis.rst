@@ -931,76 +931,78 @@ BC from ``dat_in.data[299]`` to the fill engine's pass register.
 Assembled timing results
 ------------------------
 
-Only ``bd_fab_in``, ``bd_snp_data``, ``bd_fwd`` and ``bd_core_egress`` have
-layouts under the present constraints, so the sign-off of the assembled
-block has not run: ``make timing-assembled`` stops on the missing routed
-netlists and parasitics of the other eight units. The estimate
-(``make timing-assembled ASSEMBLED_SIGNOFF=0`` at 43b9d07, with the layouts
-of the table above) takes those four units from their routed netlists and
-parasitics and the other eight from their synthesis, without wires, with an
-ideal clock. It timed 940,760 cells in 15 unit instances in 2.5 minutes,
-the synthesis of the glue included, at a peak of 6.2 GB, and two runs gave
-the same figures.
+``make timing-assembled`` at 75441ef, with the layouts of the table above
+(``bd_core_ingress`` from its layout at 7d91e7c), timed 1,344,726 cells in
+15 unit instances and 49,205 top nets at both corners. It fails.
 
-.. list-table:: Assembled estimate, not sign-off (``make timing-assembled ASSEMBLED_SIGNOFF=0``)
+.. list-table:: Assembled block (``make timing-assembled``)
    :header-rows: 1
 
    * - Corner
      - Worst setup (ps)
      - Total negative setup (ps)
      - Worst hold (ps)
+     - Total negative hold (ps)
    * - WC
-     - -1,044.2
-     - -8,576,442.5
-     - +41.3
+     - -2,160.5
+     - -26,877,344.2
+     - -363.0
+     - -1,831,563.7
    * - BC
-     - +602.0
+     - +555.0
      - 0
-     - +9.8
+     - -86.0
+     - -192,707.7
 
-.. list-table:: Worst setup between units at WC in the estimate
+.. list-table:: Worst setup between units at WC
    :header-rows: 1
 
    * - From
      - To
      - Slack (ps)
-   * - ``u_tracker`` (entry 44)
+   * - ``g_bank[0].u_bank`` (P2 pass)
+     - ``u_fab_out`` (REQ buffer), through ``u_rac``
+     - -2,160.5
+   * - ``u_tracker`` (SRSP intake)
      - ``u_egress`` (slot state)
-     - -1,044.2
-   * - ``g_bank[0].u_bank`` (P2 hit)
-     - ``u_fab_out`` (request buffer)
-     - -1,023.9
-   * - ``g_bank[0].u_bank`` (P2 hit)
+     - -2,012.4
+   * - ``u_tracker`` (SRSP intake)
+     - ``u_tracker`` (replay pass), through other units
+     - -1,995.7
+   * - ``g_bank[0].u_bank`` (P2 pass)
      - ``u_rac`` (request state)
-     - -636.2
-   * - ``u_tracker`` (entry 44)
+     - -1,821.0
+   * - ``u_tracker`` (SRSP intake)
+     - ``u_ingress`` (SRSP queue)
+     - -1,541.3
+   * - ``u_tracker`` (SRSP intake)
      - ``u_fwd`` (state)
-     - -436.3
-   * - ``u_tracker`` (entry 44)
-     - ``u_tracker`` (replay pass), out through other units and back
-     - -380.0
-   * - ``u_tracker`` (entry 44)
-     - ``g_bank[0].u_bank`` (P1 directory read)
-     - -246.0
-   * - ``u_tracker`` (entry 44)
-     - ``u_ingress`` (snoop response wait)
-     - -218.0
+     - -1,273.6
+   * - ``u_tracker``
+     - each bank's P1 pass register
+     - -1,212.9 to -1,267.0
 
-The worst path starts in a register of tracker entry 44. Its status leaves
-the tracker at 1,032 ps, passes the request check and bank arbiter of
-``bd_core_ingress`` to the request output at 1,609 ps, and the P0 and slot
-request of bank 0 at 2,460 ps. It ends in the slot state of
-``bd_core_egress`` at 3,618 ps, against 2,574 ps required. The path crosses
-four units in one cycle, and each unit's stretch meets the port budgets of
-its own synthesis and layout. The flat synthesis, which optimises across
-the borders, meets the same path. The eight units without a layout have no
-wires in the estimate, and their layouts will add wire delay to these
-paths.
+The worst path starts in bank 0's P2 pass register, crosses the RAC's
+offer of a miss from P2 and the fabric out's CRC, and reaches the REQ
+buffer at 4,977 ps against 2,817 ps required. The paths of the table cross
+three or four units in one cycle. Each unit's stretch meets the port
+budgets of its own synthesis and layout, and the flat synthesis, which
+optimises across the borders, meets the same paths (+44 ps), but the unit
+netlists are built only to their port budgets, so the assembled paths miss
+by far more than a cycle's share of wire.
 
-The block is therefore not shown to meet 384 MHz after layout. Hold between
-units is not timed by the estimate, whose clock is ideal. The worst hold
-between units in it is +97.3 ps at WC and +20.3 ps at BC, both from
-``bd_fab_in`` into the fill buffer of ``bd_rac``.
+The worst hold paths between units at WC run from ``bd_regs`` (-196.8 ps),
+``bd_wbb`` (-142.9 ps), ``bd_reset_ctl`` (-103.8 ps) and ``bd_snp_data``
+(-79.9 ps) into the banks, and paths from the block's ports miss too, such
+as ``core_srsp_data`` into ingress (-269.1 ps). The units' own clock
+trees have insertion delays from about 150 ps to 480 ps, and the top has no
+clock tree to balance them, so the step times them as skew between units.
+A top-level floorplan and clock tree would set that skew and the top
+wires, which the step estimates at 8.65 fF a net. The flow builds neither.
+
+The block is therefore not shown to meet 384 MHz after layout. The setup
+paths between units would need a register at a unit border, which adds a
+cycle to the miss and request paths. That change is not made.
 
 Equivalence
 -----------

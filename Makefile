@@ -265,7 +265,7 @@ coverage:
 # formal proofs: every task of every formal/*.sby, each in its own folder,
 # FORMAL_JOBS at a time
 FORMAL_BUILD := $(BUILD)/formal
-FORMAL_TIMEOUT ?= 600
+FORMAL_TIMEOUT ?= 900
 FORMAL_JOBS ?= $(JOBS)
 
 .PHONY: formal

@@ -13,7 +13,7 @@ the simulator (see `Simulation`_).
 under ``build/formal/``, ``FORMAL_JOBS`` tasks at a time (one a core by
 default), and prints ``N passed, N failed``. A task passes only
 when SymbiYosys reports ``PASS``. A failure, an undecided induction
-(``UNKNOWN``), a tool error and a time-out of ``FORMAL_TIMEOUT`` (600 s) all
+(``UNKNOWN``), a tool error and a time-out of ``FORMAL_TIMEOUT`` (900 s) all
 count as failed. Every wrapper starts in reset, and reset may be asserted
 again at any cycle.
 

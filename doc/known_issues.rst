@@ -75,6 +75,14 @@ Targets and tests
        miss and request paths and is not made. The hold misses come from the
        spread of the units' own clock trees (about 150 ps to 480 ps), which
        no top clock tree balances.
+   * - ``bd_core_ingress`` misses setup at WC by 108.4 ps in its layout
+       (``make pnr-bd_core_ingress``). Two layouts were made.
+     - The path runs from port to port, from the tracker status through the
+       port check, the per-ID slot pick and the bank pick to ``req_out``, and
+       has only the cycle that the two port budgets leave. The per-ID slots
+       and the leaving out of full cores and given-back cores added logic to
+       it. The second layout, with a setup margin of 50 ps for the repair,
+       gave -110.7 ps (``synthesis.rst``, Layout results).
    * - The top's wires and clock are not laid out.
      - The assembled timing gives each top net 8.65 fF, with no resistance
        and no repeater, and brings the clock to every unit's ``clk`` pin at

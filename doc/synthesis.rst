@@ -756,13 +756,13 @@ the same netlist byte for byte as the synthesis that its layout used.
      - 30,105
      - 4a69d14
    * - ``bd_core_ingress``
-     - ING_WS
-     - ING_WH
-     - ING_BS
-     - ING_BH
+     - -108.4
+     - +40.7
+     - +443.9
+     - +17.4
      - 0
      - 0
-     - ING_CELLS
+     - 187,771
      - 7d91e7c
    * - ``bd_core_egress``
      - +468.1
@@ -885,48 +885,25 @@ report stopped at extraction, which refuses a layout with shorts, so it
 has no figures after routing. The signed-off layout took 258 hold buffers
 after the clock tree and 7,688 after global routing.
 
-``bd_core_ingress`` missed setup at WC by 651.8 ps at ``0f47e2a``. Left to
-itself, the pin placer put the same bit of every core's snoop response buses
-side by side, because each write-back pass picks its bits from all eight
-cores. The control of each core's snoop response queue (``core_srsp_valid``,
-``core_srsp_op``, ``core_srsp_beat`` and ``init.fabric_open``) then drove
-loads all over the die. The worst paths ran from those inputs through the
-queue bypass to ``wb_out``, ``srsp_trk`` and ``srsp_fwd``, port-to-port
-paths with 1,042 ps. A layout of that RTL, which ran out of memory in its
-clock tree step, was estimated after placement at -1,318.9 ps
-(``init.fabric_open`` to ``wb_out[3].pass``, 1,578 endpoints in that
-group). These changes cure it:
+The pins of ``bd_core_ingress`` are placed core by core, in the groups
+given under layout settings. Left to itself, the pin placer put the same bit
+of every core's snoop response buses side by side, because each write-back
+pass picks its bits from all eight cores, and the control of each core's
+snoop response queue then drove loads all over the die.
 
-* The write-back passes read the queue head alone. A write-back is never
-  offered from the port, so this removes paths that had no function.
-* The second beat of a snoop response is merged with the first whether or
-  not it is taken. ``init.fabric_open`` and the queue space then steer only
-  the valid outputs, not the line.
-* The pins are placed core by core, in the groups given under layout
-  settings.
-* Each release record of a core is compared with the port request before
-  the ID picks one, rather than after.
+``bd_core_ingress`` misses setup at WC by 108.4 ps, with a total of
+-15,350.6 ps (``make pnr-bd_core_ingress`` at 7d91e7c), at the bank request
+outputs (``req_out``). The worst path runs from the tracker status of core 7
+(``trk_alloc.rel_addr``, 1,276 ps after the input budget) through the port
+check, the per-ID slot pick and the bank pick to ``req_out[3]`` (2,384 ps
+against 2,275 ps required). It is a path from port to port, which has only
+the cycle that the two port budgets leave. A second layout with a setup
+margin of 50 ps for the repair (``SETUP_SLACK_MARGIN=50``) gave -110.7 ps.
+The table gives the first. The other figures of the two layouts are within
+a few picoseconds and a few hundred cells of each other, and both route
+with no DRC violation.
 
-The worst path is now the one from the tracker status (``trk_alloc.rel_addr``)
-through the port check, the bank arbiter and the request mux to ``req_out``,
-which meets by 34.9 ps at WC. Without the last change the same layout
-settings gave +10.0 ps on that path (``a233375``). The layout took 18,931
-hold buffers, at a margin of 20 ps.
-
-The figures of ``bd_core_ingress`` in the table are those of
-``make pnr-bd_core_ingress SYNTH_THREADS=2 PNR_THREADS=2`` at 77982cf, the
-first layout with the shared pin procedure. It met setup by 34.9 ps at WC
-and 530.6 ps at BC, and hold by 31.6 ps at WC and 9.3 ps at BC, with no
-negative slack in total, routed all 184,422 signal nets with no router DRC
-violation, and took about 9 minutes from synthesis to the sign-off report. Every
-figure is the same as that of the layout at 4bdd24f, whose pin script placed
-the pins in the same regions. ``make equiv-routed-bd_core_ingress`` found its
-routed netlist equal to the RTL.
-
-The ``bd_rac`` layout took 4,580 hold buffers after the clock tree and 2,174
-after global routing. Its worst setup path at WC runs from port to port,
-from ``evt[1].p2_valid`` to ``req_out.hdr[66]``, and its worst hold path at
-BC from ``dat_in.data[299]`` to the fill engine's pass register.
+``bd_rac`` meets setup at WC by 32.0 ps on its output ``fill[3].pass``.
 
 Assembled timing results
 ------------------------

@@ -995,64 +995,49 @@ with one AND gate changed to an OR gate was found not equivalent.
    :header-rows: 1
 
    * - Unit
-     - Synthesized (``make equiv``)
-     - Routed (``make equiv-routed``)
+     - Routed netlist (``make equiv-routed-UNIT``)
+     - Layout
    * - ``bd_bank``
      - equal
-     - equal
+     - 7d91e7c
    * - ``bd_tracker``
      - equal
-     - equal, in 13 minutes 26 seconds at 5.8 GB
+     - 7d91e7c
    * - ``bd_snp_data``
      - equal
-     - equal
+     - 43b9d07
    * - ``bd_rac``
      - equal
-     - equal
+     - 75af23f
    * - ``bd_fwd``
      - equal
-     - equal
+     - 43b9d07
    * - ``bd_wbb``
      - equal
-     - equal
+     - 4a69d14
    * - ``bd_core_ingress``
      - equal
-     - equal
+     - 7d91e7c
    * - ``bd_core_egress``
      - equal
-     - equal
+     - 75af23f
    * - ``bd_fab_in``
      - equal
-     - equal
+     - 43b9d07
    * - ``bd_fab_out``
      - equal
-     - equal
+     - 118c27d
    * - ``bd_regs``
      - equal
-     - equal
+     - 118c27d
    * - ``bd_reset_ctl``
      - equal
-     - equal
+     - 4a69d14
 
-The routed netlist of the ``bd_tracker`` layout at 6024244 is proved equal
-to the RTL whole, by ``make equiv-routed-bd_tracker`` on three threads with
-the machine's memory mostly free. The same check of the routed netlist of
-the earlier tracker, with its lookups through from port to port and the
-snoop data buffer inside, was stopped twice without an answer, after 4
-minutes at 7.4 GB, when the machine had 2.0 GB left, and after 6.5 minutes
-past 9 GB. The routed netlists of ``bd_bank`` (41a664e) and ``bd_snp_data``
-(349780f) are proved equal by ``make equiv-routed-UNIT``, and so is the
-synthesized netlists of ``bd_snp_data`` and ``bd_tracker`` by
-``make equiv-synth-UNIT EQ_SYNTH=0``, on the synthesis that their layouts
-took.
-
-The routed netlists of the layouts of ``bd_fab_in``, ``bd_snp_data`` and
-``bd_fwd`` at 43b9d07 and of ``bd_core_egress`` at cdbe146 are proved equal
-to the RTL by ``make equiv-routed-UNIT``.
-
-The checks of ``bd_rac`` compare the synthesized and routed netlists of its
-layout at 3366ad0 with the RTL of the same commit
-(``make equiv-synth-bd_rac EQ_SYNTH=0`` and ``make equiv-routed-bd_rac``).
+Each routed netlist is that of the layout in the table of layout results,
+and for ``bd_core_ingress`` that of its second layout, whose netlist was
+synthesized from the same RTL. The check of ``bd_tracker`` took about 55
+minutes on a loaded machine.
 
 Before the restructure ``bd_tracker`` was checked in parts, since the check
 of its flat netlist had never given an answer: not in 46 minutes on one thread before the
@@ -1160,7 +1145,7 @@ RVT cell models (specify paths and timing checks off) and the behavioural
 macro models of ``dv/models``. Every register and memory starts unknown.
 The top-level test uses the testbench of the RTL tests without the
 checkers that bind into the RTL's modules. The runs below were made on the
-netlist of the RTL at 29d50d5.
+netlist of the RTL at 75441ef.
 
 .. list-table::
    :header-rows: 1
@@ -1173,7 +1158,7 @@ netlist of the RTL at 29d50d5.
        L2 evicts a line that a core's stores left dirty, and the line leaves
        as a PutM to its home; checked by the testbench's models and the
        reference model
-     - passed in 4,994 cycles, as on the RTL
+     - passed in 5,079 cycles
    * - ``make gate-reset``, ``power``
      - ``por_n``, ``rst_n`` and ``apb_rst_n`` asserted for 8 cycles; every
        valid and ready output, ``irq``, ``apb_pready`` and ``apb_pslverr``
@@ -1196,14 +1181,10 @@ reset run watches only the outputs of the reset that it asserts, and with
 Not run
 -------
 
-Neither whole build has been laid out: at 859,499 and 799,308 cells each is
-far past the size the flow takes whole, so layout runs unit by unit. The
-parts check of ``bd_tracker`` (``make equiv-parts-bd_tracker``) was not run
-on the restructured RTL, since its flat netlists are proved equal whole.
-Hold is not timed in synthesis.
-
-The sign-off of the assembled block (``make timing-assembled``) has not run,
-because eight units have no layout under the present constraints, and the
-skew between the units' clock trees is therefore not yet timed. The top has
-no floorplan, so its wires are estimated, and a top net that needs
-repeaters is timed too fast.
+Neither whole build has been laid out: at 916,149 and 858,181 cells each is
+far past the size the flow takes whole, so layout runs unit by unit. The top
+has no floorplan and no clock tree, so the assembled timing estimates its
+wires and leaves the skew between the units' trees unbalanced. The parts
+check of ``bd_tracker`` (``make equiv-parts-bd_tracker``) and the checks of
+the synthesized netlists (``make equiv``) were not run on this RTL, since
+every routed netlist is proved equal whole. Hold is not timed in synthesis.

@@ -99,15 +99,15 @@ Design weaknesses
 
    * - Item
      - Reason
-   * - The tracker synthesized alone takes 264,488 cells
+   * - The tracker synthesized alone takes 265,003 cells
        (``make synth-unit UNIT=bd_tracker``), and its layout needs a core
-       of 170,763 um2 at 24.5% use (``make pnr-bd_tracker``).
+       of 171,411 um2 at a core utilization of 20% (``make pnr-bd_tracker``).
      - Most of it is work that each bank needs in the same cycle. Each P1
        lookup compares the request, record and victim lines of all 64
        entries, and each release engine compares its line with the same
        lines. Those wires, not the cells, set the core, because global
        routing did not converge on a core of 292 um.
-   * - ``bd_core_egress`` takes 136,902 cells and 24,320 flops with five
+   * - ``bd_core_egress`` takes 136,501 cells and 24,320 flops with five
        response lines a core, against 106,947 and 19,748 with four
        (``make synth-unit UNIT=bd_core_egress``).
      - The fifth lines are 8 x 560 flops with their write and

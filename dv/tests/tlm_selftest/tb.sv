@@ -873,6 +873,24 @@ module tb;
     expect_count("epoch through 3 and back to 0 at power-on", 0);
   endtask
 
+  // a resend held at the port while its ack arrives, with a core request meanwhile if asked
+  task automatic resend_meets_ack(input bit with_request);
+    fab_hdr_t h;
+    reset(1'b0, 1'b0);
+    h = hdr(MSG_CLRESET, {1'b0, OWN}, HOME_NODE, '0, '0, 0, epoch);
+    idle(4094);
+    @(negedge clk);
+    fab_rsp_out_ready = 1'b0;
+    fab_rsp_out_valid = 1'b1;
+    fab_rsp_out_msg   = {h, crc_hdr(h)};
+    cluster_reset_ack();
+    if (with_request) core_req(0, REQ_RDS, 0, LA);
+    @(negedge clk);
+    fab_rsp_out_ready = 1'b1;
+    @(negedge clk);
+    fab_rsp_out_valid = 1'b0;
+  endtask
+
   // ClusterReset resent when its ack is late
   task automatic cluster_reset_resend();
     fab_hdr_t h;
@@ -884,33 +902,10 @@ module tb;
     fill(0, 0, REQ_RDS, LA, GRANT_E, value(1));
     expect_count("ClusterReset resent twice without an ack", 0);
 
-    reset(1'b0, 1'b0);
-    h = hdr(MSG_CLRESET, {1'b0, OWN}, HOME_NODE, '0, '0, 0, epoch);
-    idle(4094);
-    @(negedge clk);
-    fab_rsp_out_ready = 1'b0;
-    fab_rsp_out_valid = 1'b1;
-    fab_rsp_out_msg   = {h, crc_hdr(h)};
-    cluster_reset_ack();
-    @(negedge clk);
-    fab_rsp_out_ready = 1'b1;
-    @(negedge clk);
-    fab_rsp_out_valid = 1'b0;
+    resend_meets_ack(1'b0);
     expect_count("resend offered before the ack and taken after it", 0);
 
-    reset(1'b0, 1'b0);
-    h = hdr(MSG_CLRESET, {1'b0, OWN}, HOME_NODE, '0, '0, 0, epoch);
-    idle(4094);
-    @(negedge clk);
-    fab_rsp_out_ready = 1'b0;
-    fab_rsp_out_valid = 1'b1;
-    fab_rsp_out_msg   = {h, crc_hdr(h)};
-    cluster_reset_ack();
-    core_req(0, REQ_RDS, 0, LA);
-    @(negedge clk);
-    fab_rsp_out_ready = 1'b1;
-    @(negedge clk);
-    fab_rsp_out_valid = 1'b0;
+    resend_meets_ack(1'b1);
     expect_count("core request while the resend met by its ack still waits", 1);
 
     reset(1'b0, 1'b0);

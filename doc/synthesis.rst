@@ -406,7 +406,9 @@ Synthesis results
 Slack is the estimate of the layout (wires, clock tree and port buffers).
 Each build is balanced, so spare time is traded for area and most units end
 near zero slack. Every figure comes from ``make synth`` for the builds and
-from ``make synth-unit UNIT=...`` for the units.
+from ``make synth-unit UNIT=...`` for the units. The builds were synthesized
+at e0a6220, which differs from this release only in the declaration of the
+RAC's late miss copies.
 
 .. list-table::
    :header-rows: 1
@@ -455,10 +457,10 @@ from ``make synth-unit UNIT=...`` for the units.
      - +420
      - ``make synth-unit UNIT=bd_snp_data``
    * - ``bd_rac``
-     - 101,021
+     - 101,195
      - 13,883
      - 9
-     - +22
+     - +37
      - ``make synth-unit UNIT=bd_rac``
    * - ``bd_fwd``
      - 44,229
@@ -687,7 +689,10 @@ column names the commit that the layout was made at.
 Every unit was laid out under the present constraints, with the driving
 cell, clock edge and load of every port. For each unit whose layout commit is
 older than this release, ``make synth-unit UNIT=...`` at this release gives
-the same netlist byte for byte as the synthesis that its layout used.
+the same netlist byte for byte as the synthesis that its layout used, except
+``bd_rac``. Its RTL has changed since its layout only in the declaration of
+the late miss copies (a packed array), and ``make equiv-routed-bd_rac`` at
+this release proves its routed netlist equal to the present RTL.
 
 .. list-table::
    :header-rows: 1
@@ -1145,7 +1150,8 @@ RVT cell models (specify paths and timing checks off) and the behavioural
 macro models of ``dv/models``. Every register and memory starts unknown.
 The top-level test uses the testbench of the RTL tests without the
 checkers that bind into the RTL's modules. The runs below were made on the
-netlist of the RTL at 75441ef.
+netlist of the RTL at e0a6220, which differs from this release only in the
+declaration of the RAC's late miss copies.
 
 .. list-table::
    :header-rows: 1

@@ -463,10 +463,10 @@ RAC's late miss copies.
      - +37
      - ``make synth-unit UNIT=bd_rac``
    * - ``bd_fwd``
-     - 44,229
+     - 44,272
      - 6,208
      - 12
-     - +7
+     - +3
      - ``make synth-unit UNIT=bd_fwd``
    * - ``bd_wbb``
      - 20,944
@@ -689,10 +689,7 @@ column names the commit that the layout was made at.
 Every unit was laid out under the present constraints, with the driving
 cell, clock edge and load of every port. For each unit whose layout commit is
 older than this release, ``make synth-unit UNIT=...`` at this release gives
-the same netlist byte for byte as the synthesis that its layout used, except
-``bd_rac``. Its RTL has changed since its layout only in the declaration of
-the late miss copies (a packed array), and ``make equiv-routed-bd_rac`` at
-this release proves its routed netlist equal to the present RTL.
+the same netlist byte for byte as the synthesis that its layout used.
 
 .. list-table::
    :header-rows: 1
@@ -734,23 +731,23 @@ this release proves its routed netlist equal to the present RTL.
      - 38,692
      - 43b9d07
    * - ``bd_rac``
-     - +32.0
-     - +38.9
-     - +534.7
+     - +33.3
+     - +35.3
+     - +536.0
+     - +8.7
+     - 0
+     - 0
+     - 122,735
+     - 8a425b2
+   * - ``bd_fwd``
+     - +177.3
+     - +27.1
+     - +626.3
      - +10.6
      - 0
      - 0
-     - 121,811
-     - 75af23f
-   * - ``bd_fwd``
-     - +216.0
-     - +13.0
-     - +632.9
-     - +7.8
-     - 0
-     - 0
-     - 73,315
-     - 43b9d07
+     - 73,043
+     - 8a425b2
    * - ``bd_wbb``
      - +177.2
      - +29.8
@@ -908,7 +905,7 @@ The table gives the first. The other figures of the two layouts are within
 a few picoseconds and a few hundred cells of each other, and both route
 with no DRC violation.
 
-``bd_rac`` meets setup at WC by 32.0 ps on its output ``fill[3].pass``.
+``bd_rac`` meets setup at WC by 33.3 ps.
 
 Assembled timing results
 ------------------------
@@ -1013,10 +1010,10 @@ with one AND gate changed to an OR gate was found not equivalent.
      - 43b9d07
    * - ``bd_rac``
      - equal
-     - 75af23f
+     - 8a425b2
    * - ``bd_fwd``
      - equal
-     - 43b9d07
+     - 8a425b2
    * - ``bd_wbb``
      - equal
      - 4a69d14

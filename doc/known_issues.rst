@@ -63,7 +63,7 @@ Targets and tests
        of the picks and a fifth response line), and a second was not made,
        because the bank passes that the mix needs set the limit.
    * - The block assembled from the unit layouts misses 384 MHz: setup by
-       2,160.5 ps at WC, hold by 363.0 ps at WC and by 86.0 ps at BC
+       2,148.4 ps at WC, hold by 363.0 ps at WC and by 86.0 ps at BC
        (``make timing-assembled``, ``synthesis.rst``, Assembled timing
        results).
      - The setup paths between units cross three or four units in one

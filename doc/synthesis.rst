@@ -910,8 +910,8 @@ with no DRC violation.
 Assembled timing results
 ------------------------
 
-``make timing-assembled`` at 75441ef, with the layouts of the table above
-(``bd_core_ingress`` from its layout at 7d91e7c), timed 1,344,726 cells in
+``make timing-assembled`` at 8a425b2, with the layouts of the table above
+(``bd_core_ingress`` from its layout at 7d91e7c), timed 1,345,378 cells in
 15 unit instances and 49,205 top nets at both corners. It fails.
 
 .. list-table:: Assembled block (``make timing-assembled``)
@@ -923,15 +923,15 @@ Assembled timing results
      - Worst hold (ps)
      - Total negative hold (ps)
    * - WC
-     - -2,160.5
-     - -26,877,344.2
+     - -2,148.4
+     - -26,535,940.3
      - -363.0
-     - -1,831,563.7
+     - -1,832,086.8
    * - BC
-     - +555.0
+     - +554.8
      - 0
      - -86.0
-     - -192,707.7
+     - -194,396.5
 
 .. list-table:: Worst setup between units at WC
    :header-rows: 1
@@ -941,7 +941,7 @@ Assembled timing results
      - Slack (ps)
    * - ``g_bank[0].u_bank`` (P2 pass)
      - ``u_fab_out`` (REQ buffer), through ``u_rac``
-     - -2,160.5
+     - -2,148.4
    * - ``u_tracker`` (SRSP intake)
      - ``u_egress`` (slot state)
      - -2,012.4
@@ -950,20 +950,20 @@ Assembled timing results
      - -1,995.7
    * - ``g_bank[0].u_bank`` (P2 pass)
      - ``u_rac`` (request state)
-     - -1,821.0
+     - -1,817.5
    * - ``u_tracker`` (SRSP intake)
      - ``u_ingress`` (SRSP queue)
      - -1,541.3
    * - ``u_tracker`` (SRSP intake)
      - ``u_fwd`` (state)
-     - -1,273.6
+     - -1,282.4
    * - ``u_tracker``
      - each bank's P1 pass register
      - -1,212.9 to -1,267.0
 
 The worst path starts in bank 0's P2 pass register, crosses the RAC's
 offer of a miss from P2 and the fabric out's CRC, and reaches the REQ
-buffer at 4,977 ps against 2,817 ps required. The paths of the table cross
+buffer at 4,965 ps against 2,817 ps required. The paths of the table cross
 three or four units in one cycle. Each unit's stretch meets the port
 budgets of its own synthesis and layout, and the flat synthesis, which
 optimises across the borders, meets the same paths (+44 ps), but the unit

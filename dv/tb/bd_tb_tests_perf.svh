@@ -1,6 +1,9 @@
   localparam int HIT_OPS = 1000;
   localparam real HIT_TARGET = 3.2;
-  localparam int RESIDENT_LINES[2] = '{1024, 1600};
+  // resident sets of 1,024 and 1,600 lines, packed because the coverage build
+  // cannot take an unpacked parameter array
+  localparam int NUM_RESIDENT = 2;
+  localparam logic [NUM_RESIDENT-1:0][15:0] RESIDENT_LINES = {16'd1600, 16'd1024};
   localparam int REMOTE_READS = 2880;
 
   // lines spread evenly over the banks and sets, bank first
@@ -101,14 +104,14 @@
     // the fabric carries only the setup
     fabric_lat = 2;
     fabric_jitter = 0;
-    spread_lines(RESIDENT_LINES[1], rdx ? 'hE00 : 'hC00, lines);
+    spread_lines(int'(RESIDENT_LINES[1]), rdx ? 'hE00 : 'hC00, lines);
     power_on();
     if (rdx) own_lines(lines);
     else share_lines(lines);
     $display("cycle %0d: %0d lines %s", cycle, lines.size(), rdx ? "owned" : "shared");
     stream_pick = PICK_POOL;
-    foreach (RESIDENT_LINES[k]) begin
-      pool = lines[0:RESIDENT_LINES[k]-1];
+    for (int k = 0; k < NUM_RESIDENT; k++) begin
+      pool = lines[0:int'(RESIDENT_LINES[k])-1];
       if (rdx) stream_hits($sformatf("hit_rdx25_%0d", RESIDENT_LINES[k]), 25, 0, rate);
       else stream_hits($sformatf("hit_read_%0d", RESIDENT_LINES[k]), 0, 1, rate);
     end

@@ -354,7 +354,9 @@ so the skew between the trees of two units counts in setup and in hold. The
 clock reaches the ``clk`` pin of every unit at the same time, with the edge
 of the constraints, because the top has no clock tree of its own yet. The
 port clock takes the latency of the assembled trees, by the same hook as in
-the layouts.
+the layouts. No step balances the latencies of the units' own trees, each
+of which is built for its unit alone, so the whole difference between two
+units' trees counts as skew between them.
 
 The top's wiring is estimated, not laid out. Every net of the top but the
 clock gets 8.65 fF, the 50 um of signal wire of the port load in the

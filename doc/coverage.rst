@@ -683,9 +683,7 @@ Results
 
 The figures below were measured by ``make coverage`` in a run of
 ``bash .ci/run`` on a clean clone of this release, with the exclusion found
-by its label. The tracker's unit testbench and ``bd_snp_data`` add their
-lines to the figures of the earlier structure (2,592 of 2,600 lines and
-9,406 of 9,632 branches).
+by its label.
 
 .. list-table::
    :header-rows: 1
@@ -693,11 +691,11 @@ lines to the figures of the earlier structure (2,592 of 2,600 lines and
    * - Figure
      - Measured
    * - lines (``lcov --summary``)
-     - 99.7% (2,678 of 2,686)
+     - 99.7% (2,774 of 2,783)
    * - branches (``lcov --summary``)
-     - 97.7% (9,722 of 9,952)
+     - 97.8% (10,016 of 10,246)
    * - cover points reached (test plan and checkers)
-     - 73 of 73
+     - 74 of 74
 
 The branch count of lcov is larger than the number of decisions because
 ``verilator_coverage --write-info`` writes each point of a line that holds
@@ -705,8 +703,4 @@ several points as a branch, once for each instance of its module.
 ``build/coverage/summary.txt`` lists the figure of each file and
 ``build/coverage/annotate/`` shows each line and point.
 
-The figures above come from a CI run made before the tracker's cases were
-forked in the coverage build, when gcc took over 35 minutes on the tracker
-model beside the other steps on a loaded machine. That run ended with 211
-passed and 0 failed. The forked cases give the same runs and logs, so the
-figures stand. ``COVERAGE_JOBS`` can be raised where more cores are free.
+``COVERAGE_JOBS`` can be raised where more cores are free.

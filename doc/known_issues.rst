@@ -41,9 +41,11 @@ Targets and tests
        4.74 with the ingress of two-deep bank queues and the RAC's present
        request order, and rose when ingress took per-ID slots. Where the
        cycle goes was not traced.
-   * - Seven wires of ``bd_bank`` end closer to the edge of its die than a
-       block abutting the bank allows (``make pnr-bd_bank``).
-     - The first is on M4 at the pin ``replay.pass[24]`` on the right
+   * - Seven wires of ``bd_bank`` ended closer to the edge of its die than
+       a block abutting the bank allows in its layout at 41a664e (``make
+       pnr-bd_bank``). The present layout at 7d91e7c was not searched for
+       such wires.
+     - The first was on M4 at the pin ``replay.pass[24]`` on the right
        edge. The router warns of them but counts no DRC violation, because
        nothing abuts the bank in its own layout. No layout yet places a
        block against the bank, as neither whole build is laid out.

@@ -128,9 +128,22 @@ P0 takes at most one pass a cycle, from these sources in falling priority:
 4. tracker replays (``PASS_REQ`` with ``replay`` set)
 5. new requests from ingress (``bd_req_if``)
 
+A fill in its first cycle on offer goes after a new request, and from its
+second cycle it ranks first again. A new request then reaches P2 without the
+fill's cycle, and the fill waits at most one cycle for it. The fill's line is
+locked from the Data answer on (see `Cases at the fill`_), so a pass that goes
+ahead of the fill cannot use the line.
+
 New requests are granted at least one cycle in eight when they are waiting,
 so a stream of higher-priority passes cannot starve them. A pass that may
 need a response line gets its slot as described in `Response reservations`_.
+
+A new request from ingress is offered from ingress registers. When it was
+offered straight from a core's port register, ingress checks it against the
+tracker in the cycle the bank takes it and, if the check fails, asserts
+``cancel`` in the next cycle. The bank then kills the pass in P1. A killed
+pass makes no event, writes nothing and gives back any response slot it
+holds in P4, as a pass that found no use for its slot does.
 
 .. list-table::
    :header-rows: 1
@@ -157,9 +170,18 @@ changed under it. A pass in P1 whose set matches a pass in P2, P3 or P4 is held 
 pipeline behind it stalls until the set is clear, because the lock and
 write-back buffer state it sees may not yet include the effect of the older
 pass. The directory register file is written in P2 and read in P0, so passes
-to the same set in flight are bypassed from the P2 write. A fill writes its
-set's tags in its own P2 cycle, from the P2 registers, in place of that
-cycle's P0 read, so P0 is closed in that cycle.
+to the same set in flight are bypassed from the P2 write.
+
+A fill writes its set's tags (the whole set, as the tag macro has no write
+mask) into a tag write register in its P2 cycle. The register is written to
+the tag array in the next cycle in which P0 issues nothing, so the single
+port of the array costs P0 no cycle while the bank has idle cycles. A P0
+read of the set held in the register takes the register's tags instead of
+the array's, in the same way as the P2 bypass. Only a fill that reaches P2
+while the register still holds an earlier fill's set closes P0, for the one
+cycle in which the older tags are written and the new ones take the
+register. A cache reset clears the register with the directory sweep, which
+leaves every way invalid.
 
 Besides the P1 address and valid, which the forward handler and the
 write-back buffer look up, every bank presents on ``bd_lookup_if`` the pass
@@ -263,7 +285,7 @@ no sharers and stays busy (reserved for the fill), and the event is
 ``EVT_EVICT_DONE`` with the RAC entry.
 
 ``PASS_FILL`` installs a fill. The tag is written in the pass's own P2 cycle
-(a whole-set write, see `Bank pipeline`_), the directory gets the granted state (S, E or M), the
+(into the tag write register, see `Bank pipeline`_), the directory gets the granted state (S, E or M), the
 sharers are the readers in the pass, ``l1_excl`` is set for a single reader
 with E or M, and busy is cleared. The data (when present) is written to the
 array. The responses to the readers leave from the RAC line buffer, not from
@@ -636,15 +658,19 @@ these:
    bank's registered event, lowest bank first
 5. a miss decided in this cycle's P2, lowest bank first
 
-A miss of entry r is offered only once the previous request of r is finished
-(its fill done, its Unblock transferred on the RSP port and its readers
-served), so line buffer r is never written while a reader still needs the old
-line, and the entry's next generation never reaches the home ahead of the
-previous one's Unblock. The fabric out reports each Unblock that it transfers,
-with its entry (``bd_line_hold_if``), and the entry may offer its next miss in
-that cycle, because the request reaches the port a cycle later at the
-earliest. A request for a line whose Unblock has not yet left, of this entry
-or of another, is held by the fabric out (see `Fabric ports`_). The fabric out forms the CRC in the
+A miss of entry r is offered only once the previous request of r has its
+fill done and its readers served, so line buffer r is never written while a
+reader or a fill still needs the old line. The previous request's Unblock may
+still be due, because it concerns another line and the home takes the next
+generation as soon as it has opened the previous one's transaction
+(``interface.rst``, rule 8 of the home). Its tag and line stay in the entry
+until the fabric out reports the Unblock transferred on the RSP port, with
+its entry (``bd_line_hold_if``). Until then an answer to the new request is
+kept in line buffer r and waits for the fill engine, which takes it only
+once the old tag has left, and the entry's Unblocks therefore leave in the
+order of its requests. A request for a line whose Unblock has not yet left,
+of this entry or of another, is held by the fabric out (see `Fabric
+ports`_). The fabric out forms the CRC in the
 cycle of the offer and loads the REQ port register (see `Fabric ports`_). A
 miss offered from P2 is therefore on the port in the cycle after P2, and one
 offered from its registered event a cycle later. In the cycle after P2 the
@@ -728,7 +754,8 @@ Unblock and reuse
 Unblock is offered to the fabric out at ``EVT_FILL_DONE`` with the tag kept
 at the fill, and the entries' Unblocks are offered round-robin. The next miss
 of r can be decided as soon as the fill is loaded, and its request is sent
-once the previous request is finished (see `Requests`_). At no load the
+once the previous request's fill is done and its readers are served (see
+`Requests`_). At no load the
 Unblock leaves before the next miss of the same entry reaches P2.
 
 From the cycle after its fill is loaded until the cycle its Unblock is
@@ -878,6 +905,21 @@ waiting for the bank, the request goes from the port register straight into
 P0, in the cycle after it was taken. The request offered to a bank may change
 before the bank takes it, when the offered core's buffer fills or when a
 request of the same core comes first in the ID order.
+
+The offers to the banks come from ingress registers only, so no path runs
+from an ingress input to a bank. The picks use copies of ``rsp_full`` and
+``given_back`` registered a cycle earlier, which the banks' own ``rsp_full``
+check at P0 covers. A port register is offered straight to a bank on a
+verdict registered in the cycle before: the check of the request against the
+tracker's status in that cycle, with the status that a GrantAck of the same
+core and ID handed to the tracker in that cycle will give (entry idle, its
+release record on the GrantAck's line). The real check runs in the cycle of
+the offer, against the tracker's status then. It alone claims the tracker
+entry and moves the request into its slot or out of the port. When the bank
+took a request that the real check does not pass, ingress asserts
+``cancel`` to that bank in the next cycle and the request stays in the port
+register, held or reported as before. A verdict that is wrong the other way
+only sends the request through its slot, a cycle later.
 
 Each core's SRSP messages are queued and retire in arrival order. WbData beats
 are assembled into a line and offered to the bank as ``PASS_WB``. Each bank

@@ -423,7 +423,9 @@ that gives 0. Attempts numbered ``ESC_THRESHOLD`` and above are escalated, so
 0 escalates the first request, and a request stays escalated until it ends,
 whatever ``ESC_THRESHOLD`` does meanwhile. Each new request of a RAC entry has
 the entry's generation advanced by one and attempt 0, and so does each PutM of
-a write-back buffer entry.
+a write-back buffer entry. A RAC entry's next request may leave before the
+Unblock of its previous request, and the Unblocks of one entry leave in the
+order of its requests.
 
 When the granted line has been written into the L2's tags and directory, the
 cluster sends Unblock with the requester tag. Later messages from the cluster

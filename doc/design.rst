@@ -128,8 +128,9 @@ P0 takes at most one pass a cycle, from these sources in falling priority:
 4. tracker replays (``PASS_REQ`` with ``replay`` set)
 5. new requests from ingress (``bd_req_if``)
 
-A fill in its first cycle on offer goes after a new request, and from its
-second cycle it ranks first again. A new request then reaches P2 without the
+A fill in its first cycle on offer from the fill register goes after a new
+request (only new requests pass it), and from its second cycle it ranks as
+listed again. Poison updates (see below) rank above every source. A new request then reaches P2 without the
 fill's cycle, and the fill waits at most one cycle for it. The fill's line is
 locked from the Data answer on (see `Cases at the fill`_), so a pass that goes
 ahead of the fill cannot use the line.
@@ -141,9 +142,11 @@ need a response line gets its slot as described in `Response reservations`_.
 A new request from ingress is offered from ingress registers. When it was
 offered straight from a core's port register, ingress checks it against the
 tracker in the cycle the bank takes it and, if the check fails, asserts
-``cancel`` in the next cycle. The bank then kills the pass in P1. A killed
-pass makes no event, writes nothing and gives back any response slot it
-holds in P4, as a pass that found no use for its slot does.
+``cancel`` in the next cycle. The bank then marks the pass in P1 dead,
+whether P1 advances or holds in that cycle. A dead pass goes on through P2 to
+P4 and takes part in the set hazard like any other, but makes no event,
+writes nothing and gives back any response slot it holds in P4, as a pass
+that found no use for its slot does.
 
 .. list-table::
    :header-rows: 1
@@ -177,7 +180,9 @@ mask) into a tag write register in its P2 cycle. The register is written to
 the tag array in the next cycle in which P0 issues nothing, so the single
 port of the array costs P0 no cycle while the bank has idle cycles. A P0
 read of the set held in the register takes the register's tags instead of
-the array's, in the same way as the P2 bypass. Only a fill that reaches P2
+the array's, and a pass that is already in P1 when the register loads takes
+the new tags into its own copy, as it does for a directory write, so a pass
+held in P1 never writes back a set older than the register. Only a fill that reaches P2
 while the register still holds an earlier fill's set closes P0, for the one
 cycle in which the older tags are written and the new ones take the
 register. A cache reset clears the register with the directory sweep, which
@@ -691,7 +696,8 @@ parallel with the port checks of the fabric in: entry in ``R_WAIT``,
 generation and attempt, address, and a grant that fits the request. The
 checks read the fields of entry r through the one-hot decode of the tag's
 entry field. Whether the direct path may take the answer is decided in the
-same cycle (victim out, no previous fill of r still loaded), and both results
+same cycle (victim out, nothing of the previous request of r still kept, its
+Unblock tag included), and both results
 are registered with the message. In cycle D + 1 the answer is taken when the
 port checks and the RAC checks passed and no other answer for r was taken in
 cycle D. Any other Data writes nothing and is dropped, logged and counted.
@@ -717,8 +723,8 @@ from registers). Then, in cycle D + 1:
 The owner's response is DataS if a reader has merged by then or the grant is
 S, DataE for a single reader granted E, and DataM for GetX and Upg. Both
 beats carry the answer's poison bit. A fill register is offered to P0 from
-the cycle after it is loaded, and fills outrank every other source of the
-bank.
+the cycle after it is loaded, and fills take P0 in the order that `Bank
+pipeline`_ gives.
 
 Otherwise the answer is written into line buffer r with its poison bit, and
 the fill engine takes it. Stage A takes an owner only once its victim is out,

@@ -84,10 +84,12 @@ typedef struct {
   fslot_t fwd[MAXF];
 } cfg_t;
 
-typedef struct {
+typedef struct line_s {
   uint64_t addr;
   int rac;
   int unblock;
+  uint32_t unblock_tag;
+  struct line_s *unblock_next;
   int64_t s_until[NCORE];
   int ncfg;
   cfg_t cfg[MAXC];
@@ -113,6 +115,8 @@ typedef struct {
   uint8_t gen_known;
   uint32_t tag;
   uint64_t addr;
+  /* lines whose Unblock the entry owes, oldest first */
+  line_t *owed_head, *owed_tail;
 } rac_t;
 
 typedef struct {
@@ -1286,6 +1290,23 @@ void bd_tlm_core_srsp(int64_t cycle, int core, int op, int id, int tag, int64_t 
   srsp_line(core, op, id, tag, line, NULL, 0);
 }
 
+/* Unblocks owed */
+static void owed_remove(line_t *l) {
+  rac_t *r;
+  line_t **link;
+  if (l->unblock < 0) return;
+  r = &rac[l->unblock];
+  for (link = &r->owed_head; *link && *link != l; link = &(*link)->unblock_next) {
+  }
+  if (*link) *link = l->unblock_next;
+  if (r->owed_tail == l)
+    for (r->owed_tail = NULL, link = &r->owed_head; *link; link = &(*link)->unblock_next)
+      r->owed_tail = *link;
+  l->unblock_next = NULL;
+  l->unblock = -1;
+  if (!r->owed_head && r->state == RAC_UNBLOCK) r->state = RAC_FREE;
+}
+
 /* outbound fabric */
 static int own_node(void) { return cluster_id; }
 
@@ -1396,9 +1417,11 @@ void bd_tlm_fab_out(int64_t cycle, int64_t offered, int vnet, const svBitVecVal 
         r->state = RAC_WAIT;
         return;
       }
-      if (r->state != RAC_FREE) {
-        violation(chan, "expected no new request on RAC entry %d, which is still busy; seen %s",
-                  h.t_entry, seen_text);
+      /* an entry that only owes Unblocks takes its next request */
+      if (r->state == RAC_WAIT) {
+        violation(chan, "expected no new request on RAC entry %d before the answer to its %s for "
+                  "line 0x%010llx; seen %s", h.t_entry, msg_name(r->type),
+                  (unsigned long long)r->addr, seen_text);
         return;
       }
       if (r->gen_known && h.t_gen != ((r->gen + 1) & 15))
@@ -1445,14 +1468,22 @@ void bd_tlm_fab_out(int64_t cycle, int64_t offered, int vnet, const svBitVecVal 
     }
     case M_UNBLOCK: {
       rac_t *r = &rac[h.t_entry];
-      if (r->state != RAC_UNBLOCK || r->tag != h.tag || r->addr != h.addr) {
+      if (l->unblock != h.t_entry || l->unblock_tag != h.tag) {
         violation(chan, "expected no Unblock, since RAC entry %d has no grant with this tag; seen %s",
                   h.t_entry, seen_text);
         return;
       }
-      r->state = RAC_FREE;
+
+      /* an Unblock out of order is reported and then taken, to keep the entry in step */
+      if (r->owed_head != l) {
+        char first[96];
+        tag_text(first, sizeof first, r->owed_head->unblock_tag);
+        violation(chan, "expected the Unblock of RAC entry %d for line 0x%010llx tag %s first, "
+                  "since an entry's Unblocks leave in the order of its requests; seen %s",
+                  h.t_entry, (unsigned long long)r->owed_head->addr, first, seen_text);
+      }
+      owed_remove(l);
       if (l->rac == h.t_entry) l->rac = -1;
-      if (l->unblock == h.t_entry) l->unblock = -1;
       return;
     }
     case M_FWDACK:
@@ -1617,9 +1648,16 @@ void bd_tlm_fab_in(int64_t cycle, int vnet, const svBitVecVal *hdr, const svBitV
       return;
     }
     stats[ST_FILLS]++;
-    r->state = RAC_UNBLOCK;
     l = get_line(h.addr);
+    owed_remove(l);
+    r->state = RAC_UNBLOCK;
     l->unblock = h.t_entry;
+    l->unblock_tag = r->tag;
+    if (r->owed_tail)
+      r->owed_tail->unblock_next = l;
+    else
+      r->owed_head = l;
+    r->owed_tail = l;
     memset(&e, 0, sizeof e);
     if (h.type == M_DATA) {
       e.kind = EV_FILL;
@@ -1657,7 +1695,10 @@ void bd_tlm_summary(void) {
            req_name(q->op), (unsigned long long)q->addr, (long long)q->cycle, states[q->state]);
     if (l) {
       printf("; line RAC %d", l->rac);
-      if (l->rac >= 0) printf(" (%s)", rac_states[rac[l->rac].state]);
+      if (l->unblock >= 0)
+        printf(" (awaiting Unblock)");
+      else if (l->rac >= 0)
+        printf(" (%s)", rac_states[rac[l->rac].state]);
       for (c = 0; c < l->ncfg; c++)
         printf("; cluster %s sharers 0x%02x owner %d%s%s", cl_name(l->cfg[c].cl),
                l->cfg[c].sharers, l->cfg[c].excl, l->cfg[c].evicted ? " victim" : "",

@@ -520,6 +520,40 @@ module tb;
     expect_count("Data with grant M or none to a GetS ignored", 0);
   endtask
 
+  // a read miss granted, its Unblock still owed
+  task automatic granted_read(input int core, input line_addr_t line, input int entry,
+                              input int gen, input line_t data);
+    core_req(core, REQ_RDS, 0, line);
+    fab_out(out_hdr(MSG_GETS, line, own_tag(entry, gen)));
+    fab_in(home_hdr(MSG_DATA, line, own_tag(entry, gen), GRANT_E), data);
+  endtask
+
+  task automatic legal_early_request();
+    reset(1'b0);
+    granted_read(0, LA, 4, 0, value(30));
+    core_req(1, REQ_RDS, 0, LB);
+    fab_out(out_hdr(MSG_GETS, LB, own_tag(4, 1)));
+    expect_count("next request of a RAC entry before the Unblock of its previous one", 0);
+
+    data_rsp(0, RSP_DATAE, 0, LA, value(30));
+    fab_out(out_hdr(MSG_UNBLOCK, LA, own_tag(4, 0)));
+    grant_ack(0, 0, LA);
+    expect_count("earlier Unblock after the next request", 0);
+
+    fab_in(home_hdr(MSG_DATA, LB, own_tag(4, 1), GRANT_E), value(31));
+    core_req(2, REQ_RDX, 0, LC);
+    fab_out(out_hdr(MSG_GETX, LC, own_tag(4, 2)));
+    fab_in(home_hdr(MSG_DATA, LC, own_tag(4, 2), GRANT_M), value(32));
+    data_rsp(2, RSP_DATAM, 0, LC, value(32));
+    data_rsp(1, RSP_DATAE, 0, LB, value(31));
+    fab_out(out_hdr(MSG_UNBLOCK, LB, own_tag(4, 1)));
+    fab_out(out_hdr(MSG_UNBLOCK, LC, own_tag(4, 2)));
+    grant_ack(2, 0, LC);
+    grant_ack(1, 0, LB);
+    fill(3, 0, REQ_RDS, LC + 40'h100, GRANT_S, value(33), 4, 3);
+    expect_count("two grants of one RAC entry owing their Unblocks, sent in order", 0);
+  endtask
+
   // illegal sequences, one reset each
   task automatic bad_grants();
     reset(1'b0);
@@ -695,6 +729,35 @@ module tb;
     fab_out(out_hdr(MSG_PUTM, LB, own_tag(2)), value(3));
     fab_out(out_hdr(MSG_UNBLOCK, LB, own_tag(1)));
     expect_count("PutM before the Unblock of its line", 2);
+  endtask
+
+  task automatic bad_entry_order();
+    reset(1'b0);
+    granted_read(0, LA, 4, 0, value(1));
+    granted_read(1, LB, 4, 1, value(2));
+    fab_out(out_hdr(MSG_UNBLOCK, LB, own_tag(4, 1)));
+    fab_out(out_hdr(MSG_UNBLOCK, LA, own_tag(4, 0)));
+    expect_count("Unblock of a RAC entry's next request ahead of its previous one", 1);
+
+    reset(1'b0);
+    core_req(0, REQ_RDS, 0, LA);
+    fab_out(out_hdr(MSG_GETS, LA, own_tag(4, 0)));
+    core_req(1, REQ_RDS, 0, LB);
+    fab_out(out_hdr(MSG_GETS, LB, own_tag(4, 1)));
+    expect_count("new request of a RAC entry whose request is at the home", 1);
+
+    reset(1'b0);
+    core_req(0, REQ_RDS, 0, LA);
+    fab_out(out_hdr(MSG_GETS, LA, own_tag(4, 0)));
+    fab_in(home_hdr(MSG_NACK, LA, own_tag(4, 0)));
+    core_req(1, REQ_RDS, 0, LB);
+    fab_out(out_hdr(MSG_GETS, LB, own_tag(4, 1)));
+    expect_count("new request of a Nacked RAC entry", 1);
+
+    reset(1'b0);
+    fill(0, 0, REQ_RDS, LA, GRANT_E, value(1), 4, 0);
+    fab_out(out_hdr(MSG_UNBLOCK, LA, own_tag(4, 0)));
+    expect_count("second Unblock for one grant", 1);
   endtask
 
   task automatic bad_forwards();
@@ -1009,9 +1072,11 @@ module tb;
     legal_wbb_forward();
     legal_wbb_inv();
     legal_shared_ownership();
+    legal_early_request();
     bad_grants();
     bad_snoops();
     bad_requests();
+    bad_entry_order();
     bad_forwards();
     bad_ports();
     cluster_reset_resend();

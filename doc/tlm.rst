@@ -60,8 +60,8 @@ Model state
 Every line that a message names gets a record, kept in a hash table by line
 address. The record holds the possible states of the line (below), the RAC
 entry with a request for the line, the RAC entry whose grant still waits for
-its Unblock, and for each core the last cycle at which that core may have held
-the line in S while the cluster held it in S.
+its Unblock with the tag of that grant, and for each core the last cycle at
+which that core may have held the line in S while the cluster held it in S.
 
 One state of a line consists of:
 
@@ -82,7 +82,8 @@ Global state covers the outstanding core requests by core and ID, with a
 request held behind the GrantAck of its ID, the first beat of a response or
 write-back on each core, the snoops awaiting a response by core and tag, the
 64 RAC entries (free, waiting for an answer, Nacked, waiting for the
-Unblock, with type, address, generation and attempt), the 16 write-back
+Unblock, with type, address, generation and attempt, and the lines whose
+Unblock each entry owes in the order of its requests), the 16 write-back
 buffer entries, the forward sequence window, the epoch and the reset phase.
 
 Orderings left free
@@ -125,6 +126,9 @@ free or which follow from its rules:
   buffer, before the PutM is seen, or from the cache.
 - A core that has written a line back may still receive one snoop for it.
 - Reads merged onto one fill may all receive DataS.
+- A RAC entry may send its next request as soon as its previous one has been
+  granted, before that grant's Unblock. The entry can owe any number of
+  Unblocks, which must leave in the order of its requests.
 
 Checks on outgoing messages
 ---------------------------
@@ -151,7 +155,8 @@ Checks on outgoing messages
        its possible exclusive holder
    * - fabric REQ GetS, GetX, Upg
      - tag with the own cluster and the current epoch, attempt 0 and the next
-       generation on a free RAC entry, one request per line, a core request
+       generation on a RAC entry with no request at the home and none Nacked
+       (it may still owe Unblocks), one request per line, a core request
        for the line that needs it, no write-back buffer entry for the line.
        In some state: GetS only for a line the cluster does not hold. GetX
        for a line it does not hold, or holds in S with an RdX waiting or an
@@ -161,7 +166,9 @@ Checks on outgoing messages
      - after a Nack only, same entry, line and generation, the next attempt,
        the same type (or GetX for an Upg), the escalation bit never cleared
    * - fabric RSP Unblock
-     - the tag of a received Data or GrantX, once
+     - the tag of a received Data or GrantX, once, after the Unblocks of the
+       entry's earlier requests. One that overtakes them is reported and then
+       taken, so the entry's later Unblocks are still checked in order
    * - fabric RSP FwdAck, ShAck, InvAck, NackSD and DAT ShWb
      - the tag of a received forward that has taken effect and owes this
        answer, once. FwdAck, ShAck and ShWb only in a cycle after the
@@ -283,7 +290,9 @@ listed.
        an RdX on a shared line and for an Upg whose core lost its copy.
        Data with grant M or none to a GetS ignored. The epoch through 3 and
        back to 0 at a power-on reset. ClusterReset resent twice without an
-       ack, and a resend held by the fabric while its ack arrives
+       ack, and a resend held by the fabric while its ack arrives. A RAC
+       entry's next request before the Unblock of its previous one, and two
+       grants of one entry owing their Unblocks
    * - responses
      - DataE beside an exclusive L1, stale data, no request, DataM with the
        cluster in S, GrantX to a non-sharer, lost poison, beat 0 twice, WbAck
@@ -297,7 +306,10 @@ listed.
        core that lost its copy, stale epoch, bad CRC, Unblock without a
        grant or after a corrupted Data, Unblock after Data with grant M to a
        GetS, DataE after Data with no grant, GetS for a line in the
-       write-back buffer, PutM of a clean line, PutM before the Unblock
+       write-back buffer, PutM of a clean line, PutM before the Unblock. An
+       Unblock ahead of an earlier one of its RAC entry, a second Unblock for
+       one grant, a new request while the entry's previous one is at the
+       home or Nacked
    * - forwards
      - NackSD or ShAck for a dirty line, grant M for a clean line, two
        answers, answer to a replay or to forwards that fail the checks,

@@ -419,9 +419,12 @@ delay *d* from 1 to *W* cycles, and the retry is taken on the REQ port *d* + 3
 cycles after the Nack was taken, when the port is ready and no other request
 waits ahead of it. *W* is ``BACKOFF_BASE`` for the first retry and for
 escalated ones, doubles for each further attempt up to 256, and is 1 where
-that gives 0. Attempts numbered ``ESC_THRESHOLD`` and above are escalated, so
-0 escalates the first request, and a request stays escalated until it ends,
-whatever ``ESC_THRESHOLD`` does meanwhile. Each new request of a RAC entry has
+that gives 0. *W* is taken from the value ``BACKOFF_BASE`` holds in the cycle
+after the Nack is taken, which includes a write whose access completes in the
+Nack's cycle but not one that completes a cycle later. Attempts numbered
+``ESC_THRESHOLD`` and above are escalated, so 0 escalates the first request,
+and a request stays escalated until it ends, whatever ``ESC_THRESHOLD`` does
+meanwhile. Each new request of a RAC entry has
 the entry's generation advanced by one and attempt 0, and so does each PutM of
 a write-back buffer entry. A RAC entry's next request may leave before the
 Unblock of its previous request, and the Unblocks of one entry leave in the

@@ -4814,6 +4814,7 @@ module bd_tb_tests
   `BD_TEST("slow_core_bank", test_slow_core_bank())
   `BD_TEST("log_same_cycle", test_log_same_cycle())
   `BD_TEST("esc_threshold_write", test_esc_threshold_write())
+  `BD_TEST("backoff_base_write", test_backoff_base_write())
 
 `include "dv/tb/bd_tb_tests_perf.svh"
 

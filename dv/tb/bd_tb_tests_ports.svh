@@ -648,3 +648,275 @@
     foreach (gets[i]) text = {text, dut_sent[gets[i]].hdr.tag.escalated ? "1" : "0"};
     return text;
   endfunction
+
+  // BACKOFF_BASE written around Nacks that the test lets onto the RSP port one at a time
+  localparam int BASE_LINES = 4;
+  localparam int BASE_PAIRS = 4;
+  localparam int BASE_OFFSETS = 6;
+  localparam logic [BASE_OFFSETS-1:0][7:0] BASE_OFFSET = {8'sd6, 8'sd3, 8'sd2, 8'sd1, 8'sd0, -8'sd2};
+  localparam logic [BASE_PAIRS-1:0][7:0] BASE_HIGH = {8'd64, 8'd120, 8'd255, 8'd214};
+  localparam logic [BASE_PAIRS-1:0][7:0] BASE_LOW = {8'd0, 8'd1, 8'd10, 8'd83};
+  localparam int BASE_RESET = 'h10;
+  localparam int BASE_ROUNDS = 2;
+  localparam int BASE_FAULT_REPEATS = 4;
+
+  typedef struct {
+    int offset;
+    logic [7:0] old_base;
+    logic [7:0] new_base;
+    req_tag_t tag;
+    longint unsigned written;
+  } base_write_t;
+
+  typedef struct {
+    longint unsigned at;
+    logic [7:0] value;
+  } base_value_t;
+
+  base_value_t base_history[$];
+
+  task automatic write_base(logic [7:0] value);
+    reg_write(REG_BACKOFF_BASE, 32'(value));
+    base_history.push_back('{cycle, value});
+  endtask
+
+  // A write takes effect after the cycle in which its access completes.
+  function automatic int base_in(longint unsigned at);
+    int value;
+    value = BASE_RESET;
+    foreach (base_history[i]) if (base_history[i].at < at) value = int'(base_history[i].value);
+    return value;
+  endfunction
+
+  function automatic int retry_window(int base, int attempt, bit escalated);
+    int window;
+    window = escalated ? base : base << attempt;
+    if (window > BACKOFF_CAP) window = BACKOFF_CAP;
+    return window == 0 ? 1 : window;
+  endfunction
+
+  // the held Nack of the lowest attempt
+  function automatic bit held_nack(output req_tag_t tag);
+    bit found;
+    found = 0;
+    foreach (bag[DUT_NODE][VNET_RSP][i])
+    if (bag[DUT_NODE][VNET_RSP][i].hdr.msg_type == MSG_NACK && bag[DUT_NODE][VNET_RSP][i].due > cycle &&
+          (!found || bag[DUT_NODE][VNET_RSP][i].hdr.tag.attempt < tag.attempt)) begin
+      tag   = bag[DUT_NODE][VNET_RSP][i].hdr.tag;
+      found = 1;
+    end
+    return found;
+  endfunction
+
+  function automatic void release_nack(req_tag_t tag);
+    foreach (bag[DUT_NODE][VNET_RSP][i])
+    if (bag[DUT_NODE][VNET_RSP][i].hdr.msg_type == MSG_NACK &&
+        bag[DUT_NODE][VNET_RSP][i].hdr.tag == tag)
+      bag[DUT_NODE][VNET_RSP][i].due = 0;
+  endfunction
+
+  function automatic int nack_taken(req_tag_t tag);
+    for (int i = dut_received.size() - 1; i >= 0; i--)
+    if (dut_received[i].fault == 0 && dut_received[i].hdr.msg_type == MSG_NACK &&
+        dut_received[i].hdr.tag == tag)
+      return int'(dut_received_cycle[i]);
+    return -1;
+  endfunction
+
+  // A Nack let out at a falling edge is shown from the next rising edge and taken at the one
+  // after. A write started at a rising edge completes two rising edges later.
+  task automatic nack_beside_write(req_tag_t tag, int offset, logic [7:0] value,
+                                   output longint unsigned written);
+    @(posedge clk);
+    fork
+      begin
+        cycles(offset < 0 ? -offset : 0);
+        @(negedge clk);
+        release_nack(tag);
+      end
+      begin
+        cycles(offset > 0 ? offset : 0);
+        write_base(value);
+        written = cycle;
+      end
+    join
+  endtask
+
+  function automatic void plan_base_writes(int threshold, ref base_write_t plan[$]);
+    base_write_t item;
+    plan.delete();
+    for (int round = 0; round < BASE_ROUNDS; round++)
+    for (int k = 0; k < BASE_OFFSETS; k++)
+    for (int grow = 0; grow < 2; grow++) begin
+      int pair;
+      pair = rnd(BASE_PAIRS);
+      item.offset = int'($signed(BASE_OFFSET[k]));
+      item.old_base = grow ? BASE_LOW[pair] : BASE_HIGH[pair];
+      item.new_base = grow ? BASE_HIGH[pair] : BASE_LOW[pair];
+      plan.insert(rnd(plan.size() + 1), item);
+    end
+
+    // 214 to 83 in the cycle after the Nack, several times
+    if (threshold == 2)
+      for (int i = 0; i < BASE_FAULT_REPEATS; i++) begin
+        item.offset = 1;
+        item.old_base = 8'd214;
+        item.new_base = 8'd83;
+        plan.insert(rnd(plan.size() + 1), item);
+      end
+  endfunction
+
+  // timed writes by the offset reached (index offset + BASE_SPAN) and direction
+  localparam int BASE_SPAN = 16;
+  int base_covered[2 * BASE_SPAN][2];
+  // draws past the window of the value that did not apply: writes up to the Nack's cycle, later ones
+  int base_telling[2];
+
+  // Every Nack of the lines is matched to its retry by entry, generation and attempt. A retry
+  // later than its window is legal only if the REQ port took another request in every cycle
+  // from the end of the window on.
+  task automatic check_base_retries(line_addr_t lines[$], int threshold, int sent_mark,
+                                    int received_mark, base_write_t plan[$]);
+    int retry_of[int];
+    bit port_taken[longint unsigned];
+    int checked;
+    for (int s = sent_mark; s < dut_sent.size(); s++)
+    if (dut_sent[s].vnet == VNET_REQ) begin
+      retry_of[attempt_key(dut_sent[s].hdr.tag)] = s;
+      port_taken[dut_sent_cycle[s]] = 1;
+    end
+    checked = 0;
+    for (int r = received_mark; r < dut_received.size(); r++) begin
+      req_tag_t tag;
+      int attempt;
+      int base;
+      int window;
+      int delay;
+      int retry;
+      int idle;
+      longint unsigned taken;
+      if (dut_received[r].fault != 0 || dut_received[r].hdr.msg_type != MSG_NACK ||
+          !(dut_received[r].hdr.addr inside {lines}))
+        continue;
+      tag = dut_received[r].hdr.tag;
+      taken = dut_received_cycle[r];
+      attempt = int'(tag.attempt);
+      base = base_in(taken + 1);
+      tag.attempt = tag.attempt + 1;
+      if (!retry_of.exists(attempt_key(tag))) begin
+        fail(test_name, $sformatf("no retry after the Nack of attempt %0d of entry %0d taken at cycle %0d",
+                                  attempt, tag.entry, taken));
+        continue;
+      end
+      retry = retry_of[attempt_key(tag)];
+      window = retry_window(base, attempt, dut_sent[retry].hdr.tag.escalated);
+      delay = int'(dut_sent_cycle[retry] - taken) - 3;
+      idle = 0;
+      for (longint unsigned c = taken + 3 + longint'(window); c < dut_sent_cycle[retry]; c++)
+        if (!port_taken.exists(c)) idle++;
+      checked++;
+      expect_that(delay >= 1 && (delay <= window || idle == 0), $sformatf(
+                  "retry of entry %0d attempt %0d taken at cycle %0d, %0d + 3 cycles after its Nack at %0d, BACKOFF_BASE %0d in cycle %0d, window %0d, REQ port idle in %0d cycles past the window",
+                  tag.entry, attempt + 1, dut_sent_cycle[retry], delay, taken, base, taken + 1,
+                  window, idle));
+      expect_that(dut_sent[retry].hdr.tag.escalated == (attempt + 1 >= threshold), $sformatf(
+                  "retry with attempt %0d has escalated %b, ESC_THRESHOLD %0d", attempt + 1,
+                  dut_sent[retry].hdr.tag.escalated, threshold));
+
+      // a timed write: the offset reached and whether the draw tells the two values apart
+      foreach (plan[i])
+      if (plan[i].tag == dut_received[r].hdr.tag) begin
+        int offset;
+        int other;
+        bit grow;
+        offset = int'(plan[i].written) - int'(taken);
+        grow = plan[i].new_base > plan[i].old_base;
+        if (offset > -BASE_SPAN && offset < BASE_SPAN) base_covered[offset+BASE_SPAN][grow]++;
+        other = retry_window(offset > 0 ? plan[i].new_base : plan[i].old_base, attempt,
+                             dut_sent[retry].hdr.tag.escalated);
+        if (delay > other) base_telling[offset > 0]++;
+        $display("Nack of entry %0d attempt %0d at cycle %0d, BACKOFF_BASE %0d to %0d at cycle %0d (t %0s%0d): window %0d, other %0d, d %0d",
+                 tag.entry, attempt, taken, plan[i].old_base, plan[i].new_base, plan[i].written,
+                 offset < 0 ? "-" : "+", offset < 0 ? -offset : offset, window, other, delay);
+      end
+    end
+    $display("ESC_THRESHOLD %0d: %0d retries checked", threshold, checked);
+    expect_that(checked >= plan.size(), $sformatf("%0d retries checked for %0d timed writes", checked,
+                                                 plan.size()));
+  endtask
+
+  task automatic test_backoff_base_write();
+    req_bound = 20000;
+    quiet_channels();
+    power_on();
+    write_base(8'd214);
+    for (int phase = 0; phase < 2; phase++) begin
+      int threshold;
+      line_addr_t lines[$];
+      base_write_t plan[$];
+      int sent_mark;
+      int received_mark;
+      threshold = phase == 0 ? 2 : 15;
+      reg_write(REG_ESC_THRESHOLD, 32'(threshold));
+      plan_base_writes(threshold, plan);
+      for (int i = 0; i < BASE_LINES; i++) lines.push_back(line_at(i, 60 + i, 'hD00 + 16 * phase + i));
+
+      // the remote clusters keep every line busy at the home, and every Nack is held
+      foreach (lines[i]) begin
+        hold_message(MSG_UNBLOCK, 1 + i % NUM_REMOTE, lines[i], 0, HOLD_FOREVER, 1);
+        remote_do(i % NUM_REMOTE, CMD_STORE, lines[i]);
+      end
+      wait_remotes(2000);
+      hold_message(MSG_NACK, HOME_NODE, '0, 1, HOLD_FOREVER, -1);
+      sent_mark = dut_sent.size();
+      received_mark = dut_received.size();
+      foreach (lines[i]) core_do(i, CMD_LOAD, lines[i]);
+
+      foreach (plan[i]) begin
+        req_tag_t tag;
+        bit found;
+        longint unsigned written;
+        found = 0;
+        for (int waited = 0; waited < 1000 && !found; waited++) begin
+          @(posedge clk);
+          found = held_nack(tag);
+        end
+        if (!found) begin
+          fail(test_name, $sformatf("no Nack held for timed write %0d of %0d", i, plan.size()));
+          break;
+        end
+        if (base_history[$].value != plan[i].old_base) write_base(plan[i].old_base);
+        plan[i].tag = tag;
+        nack_beside_write(tag, plan[i].offset, plan[i].new_base, written);
+        plan[i].written = written;
+        for (int waited = 0; waited < 100 && nack_taken(tag) < 0; waited++) @(posedge clk);
+        expect_that(nack_taken(tag) >= 0, $sformatf("the Nack of attempt %0d was not taken",
+                                                   tag.attempt));
+      end
+
+      // free the lines
+      stop_holding(MSG_NACK, HOME_NODE);
+      void'(release_from(MSG_NACK, HOME_NODE, DUT_NODE, '0, 1));
+      foreach (lines[i]) void'(release_from(MSG_UNBLOCK, 1 + i % NUM_REMOTE, HOME_NODE, lines[i], 0));
+      wait_cores();
+      wait_quiet();
+      foreach (lines[i])
+        expect_that(get_state(i, lines[i]) == CL_S, $sformatf("l1_%0d holds %s in %s after its read",
+                    i, hex_addr(lines[i]), get_state(i, lines[i]).name()));
+      check_base_retries(lines, threshold, sent_mark, received_mark, plan);
+    end
+
+    // every offset in both directions, and draws that only one of the two values allows
+    for (int k = 0; k < BASE_OFFSETS; k++)
+    for (int grow = 0; grow < 2; grow++) begin
+      int offset;
+      offset = int'($signed(BASE_OFFSET[k]));
+      expect_that(base_covered[offset+BASE_SPAN][grow] > 0, $sformatf(
+                  "no write that %s the window completed %0d cycles after a Nack",
+                  grow ? "grows" : "shrinks", offset));
+    end
+    $display("draws past the window of the other value: %0d for writes up to the Nack's cycle, %0d for later ones",
+             base_telling[0], base_telling[1]);
+    expect_that(base_telling[0] > 0 && base_telling[1] > 0,
+                "no draw told the values before and after the write apart");
+  endtask

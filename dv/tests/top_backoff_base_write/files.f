@@ -1,0 +1,2 @@
+-f dv/tb/files.f
++test=backoff_base_write

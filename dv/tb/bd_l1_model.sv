@@ -70,6 +70,9 @@ module bd_l1_model
     line_t data;
     logic [BEATS-1:0] poison;
     bit raw;
+    bit closed;
+    bit after_request;
+    longint unsigned not_before;
   } srsp_item_t;
 
   logic req_valid_q;
@@ -87,6 +90,7 @@ module bd_l1_model
   line_entry_t lines[line_addr_t];
   int send_queue[$];
   srsp_item_t srsp_queue[$];
+  srsp_item_t held_acks[$];
 
   bit req_shown;
   int req_current;
@@ -129,8 +133,9 @@ module bd_l1_model
     set_state(core, addr, state);
   endfunction
 
-  function automatic void push_srsp(core_srsp_op_e op, txn_id_t id, snp_tag_t tag, line_addr_t addr,
-                                    line_t data, logic [BEATS-1:0] poison);
+  function automatic srsp_item_t srsp_item(core_srsp_op_e op, txn_id_t id, snp_tag_t tag,
+                                           line_addr_t addr, line_t data,
+                                           logic [BEATS-1:0] poison);
     srsp_item_t item;
     item.op = op;
     item.id = id;
@@ -139,7 +144,15 @@ module bd_l1_model
     item.data = data;
     item.poison = poison;
     item.raw = 0;
-    srsp_queue.push_back(item);
+    item.closed = 0;
+    item.after_request = 0;
+    item.not_before = 0;
+    return item;
+  endfunction
+
+  function automatic void push_srsp(core_srsp_op_e op, txn_id_t id, snp_tag_t tag, line_addr_t addr,
+                                    line_t data, logic [BEATS-1:0] poison);
+    srsp_queue.push_back(srsp_item(op, id, tag, addr, data, poison));
   endfunction
 
   function automatic int free_id();
@@ -290,6 +303,10 @@ module bd_l1_model
     l1_rsp_log[core].push_back(record);
     if (first_beat > first_beat_max) first_beat_max = first_beat;
     responses_delivered++;
+    if (l1_follow[core].size() > 0 && l1_follow[core][0].granted == addr) begin
+      follow(id, addr);
+      return;
+    end
     push_srsp(SRSP_GRANTACK, id, '0, addr, '0, '0);
     if (l1_mode == MODE_STREAM) begin
       evict(addr);
@@ -301,6 +318,45 @@ module bd_l1_model
         stream_issue();
         reuse_id = -1;
       end
+    end
+  endfunction
+
+  // The granted request is closed at once, and its GrantAck leaves with the next request on
+  // its ID, after it, or after a GrantAck for another line.
+  function automatic void follow(txn_id_t id, line_addr_t addr);
+    follow_t next;
+    srsp_item_t ack;
+    next = l1_follow[core].pop_front();
+    ack = srsp_item(SRSP_GRANTACK, id, '0, addr, '0, '0);
+    ack.closed = 1;
+    requests[id].active = 0;
+    reuse_id = id;
+    if (!issue(next.op, next.addr, next.op != REQ_RDS))
+      fail(name, $sformatf("no request on id %0d after the grant for %s", id, hex_addr(addr)));
+    reuse_id = -1;
+    case (next.when)
+      FOLLOW_WITH: srsp_queue.push_back(ack);
+      FOLLOW_BEFORE: begin
+        ack.after_request = 1;
+        held_acks.push_back(ack);
+      end
+      default: begin
+        srsp_item_t wrong;
+        wrong = srsp_item(SRSP_GRANTACK, id, '0, next.wrong_addr, '0, '0);
+        wrong.raw = 1;
+        srsp_queue.push_back(wrong);
+        ack.not_before = cycle + longint'(next.ack_delay);
+        held_acks.push_back(ack);
+      end
+    endcase
+  endfunction
+
+  function automatic void release_acks();
+    for (int i = held_acks.size() - 1; i >= 0; i--)
+    if (held_acks[i].after_request ? requests[held_acks[i].id].sent :
+            cycle >= held_acks[i].not_before) begin
+      srsp_queue.push_back(held_acks[i]);
+      held_acks.delete(i);
     end
   endfunction
 
@@ -379,6 +435,12 @@ module bd_l1_model
       fail(name, $sformatf("snoop for %s before its GrantAck was sent", hex_addr(addr)));
     if (rsp_half && rsp_first_addr == addr)
       fail(name, $sformatf("snoop for %s between the beats of its data", hex_addr(addr)));
+    foreach (srsp_queue[i])
+    if (srsp_queue[i].closed && srsp_queue[i].addr == addr)
+      fail(name, $sformatf("snoop for %s before its GrantAck was sent", hex_addr(addr)));
+    foreach (held_acks[i])
+    if (held_acks[i].addr == addr)
+      fail(name, $sformatf("snoop for %s before its GrantAck was sent", hex_addr(addr)));
     if (snp_op == SNP_INV && !snp_tag[SNP_TAG_FWD_BIT])
       for (int i = 0; i < NUM_IDS; i++)
       if (requests[i].active && requests[i].op == REQ_UPG && requests[i].addr == addr &&
@@ -415,7 +477,7 @@ module bd_l1_model
     end
     if (item.op == SRSP_GRANTACK) begin
       line_entry_t entry;
-      if (requests[item.id].active && requests[item.id].addr == item.addr)
+      if (!item.closed && requests[item.id].active && requests[item.id].addr == item.addr)
         requests[item.id].active = 0;
       if (timing_on && requests[item.id].active && requests[item.id].sent)
         note_split(SPLIT_ACK, longint'(requests[item.id].handshake) - longint'(cycle));
@@ -424,7 +486,7 @@ module bd_l1_model
         ack_taken[item.id]   = cycle;
       end
       entry = line_of(item.addr);
-      entry.busy = 0;
+      entry.busy = requests[item.id].active && requests[item.id].addr == item.addr;
       put_line(item.addr, entry);
       l1_busy[core]--;
     end
@@ -512,6 +574,7 @@ module bd_l1_model
     end
     send_queue.delete();
     srsp_queue.delete();
+    held_acks.delete();
     l1_busy[core] = 0;
     l1_wb[core] = 0;
     req_shown = 0;
@@ -559,12 +622,8 @@ module bd_l1_model
       // raw messages
       if (l1_raw[core].size() > 0 && l1_raw[core][0].srsp) begin
         srsp_item_t item;
-        item.op = core_srsp_op_e'(l1_raw[core][0].op);
-        item.id = l1_raw[core][0].id;
-        item.tag = l1_raw[core][0].tag;
-        item.addr = l1_raw[core][0].addr;
-        item.data = '0;
-        item.poison = '0;
+        item = srsp_item(core_srsp_op_e'(l1_raw[core][0].op), l1_raw[core][0].id,
+                         l1_raw[core][0].tag, l1_raw[core][0].addr, '0, '0);
         item.raw = 1;
         srsp_queue.push_back(item);
         void'(l1_raw[core].pop_front());
@@ -590,6 +649,7 @@ module bd_l1_model
       req_valid_q <= req_shown;
 
       // snoop response and write-back
+      release_acks();
       if (!srsp_shown && srsp_queue.size() > 0 && !srsp_hold[core] && !chance(srsp_gap_pct)) begin
         srsp_shown = 1;
         srsp_op <= srsp_queue[0].op;

@@ -415,6 +415,26 @@ package bd_tb_pkg;
   raw_core_t l1_raw[NUM_CORES][$];
   longint unsigned l1_raw_taken[NUM_CORES][$];
 
+  // the next request on an ID, offered around the GrantAck of the grant for a line
+  typedef enum int {
+    FOLLOW_WITH,
+    FOLLOW_BEFORE,
+    FOLLOW_WRONG_ACK
+  } follow_e;
+
+  // FOLLOW_WRONG_ACK sends a GrantAck for wrong_addr with the request, and the right one
+  // ack_delay cycles later
+  typedef struct {
+    line_addr_t granted;
+    follow_e when;
+    core_req_op_e op;
+    line_addr_t addr;
+    line_addr_t wrong_addr;
+    int ack_delay;
+  } follow_t;
+
+  follow_t l1_follow[NUM_CORES][$];
+
   // bodies called from many places live in a class so the simulator builds them once
   class bd_tb_lib;
 

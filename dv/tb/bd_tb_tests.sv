@@ -4815,6 +4815,7 @@ module bd_tb_tests
   `BD_TEST("log_same_cycle", test_log_same_cycle())
   `BD_TEST("esc_threshold_write", test_esc_threshold_write())
   `BD_TEST("backoff_base_write", test_backoff_base_write())
+  `BD_TEST("gack_same_cycle", test_gack_same_cycle())
 
 `include "dv/tb/bd_tb_tests_perf.svh"
 

@@ -920,3 +920,371 @@
     expect_that(base_telling[0] > 0 && base_telling[1] > 0,
                 "no draw told the values before and after the write apart");
   endtask
+
+  // core transfers around GrantAcks
+  typedef enum int {
+    GACK_REQ,
+    GACK_ACK,
+    GACK_BEAT
+  } gack_kind_e;
+
+  typedef struct {
+    gack_kind_e kind;
+    longint unsigned at;
+    int core;
+    int id;
+    line_addr_t addr;
+    int op;
+  } gack_seen_t;
+
+  bit gack_watch = 0;
+  gack_seen_t gack_seen[$];
+
+  function automatic void gack_see(gack_kind_e kind, int core, logic [TXN_ID_W-1:0] id,
+                                   logic [PA_W-1:0] pa, int op);
+    gack_seen.push_back('{kind, cycle, core, int'(id), pa[PA_W-1:LINE_OFFSET_W], op});
+  endfunction
+
+  always @(posedge clk) begin
+    if (gack_watch && rst_n)
+      for (int c = 0; c < NUM_CORES; c++) begin
+        if (tb.core_srsp_valid[c] && tb.core_srsp_ready[c] && tb.core_srsp_op[c] == SRSP_GRANTACK)
+          gack_see(GACK_ACK, c, tb.core_srsp_id[c], tb.core_srsp_addr[c], SRSP_GRANTACK);
+        if (tb.core_req_valid[c] && tb.core_req_ready[c])
+          gack_see(GACK_REQ, c, tb.core_req_id[c], tb.core_req_addr[c], int'(tb.core_req_op[c]));
+        if (tb.core_rsp_valid[c] && tb.core_rsp_ready[c] && !tb.core_rsp_beat[c] &&
+            tb.core_rsp_op[c] != RSP_WBACK)
+          gack_see(GACK_BEAT, c, tb.core_rsp_id[c], tb.core_rsp_addr[c], int'(tb.core_rsp_op[c]));
+      end
+  end
+
+  function automatic int gack_find(gack_kind_e kind, int core, int id, line_addr_t addr, int from);
+    for (int i = from < 0 ? 0 : from; i < gack_seen.size(); i++)
+    if (gack_seen[i].kind == kind && gack_seen[i].core == core && gack_seen[i].id == id &&
+        gack_seen[i].addr == addr)
+      return i;
+    return -1;
+  endfunction
+
+  typedef struct {
+    string name;
+    int core;
+    int id;
+    line_addr_t first;
+    core_rsp_op_e first_grant;
+    follow_t next;
+    core_rsp_op_e next_grant;
+    int budget;
+  } gack_case_t;
+
+  function automatic gack_case_t gack_case(string name, int core, int id, line_addr_t first,
+                                           core_rsp_op_e first_grant, follow_e when,
+                                           core_req_op_e op, line_addr_t addr,
+                                           core_rsp_op_e next_grant);
+    gack_case_t item;
+    item.name = name;
+    item.core = core;
+    item.id = id;
+    item.first = first;
+    item.first_grant = first_grant;
+    item.next = '{first, when, op, addr, '0, 0};
+    item.next_grant = next_grant;
+    item.budget = -1;
+    return item;
+  endfunction
+
+  function automatic string rsp_name(int op);
+    core_rsp_op_e kind;
+    kind = core_rsp_op_e'(op);
+    return kind.name();
+  endfunction
+
+  function automatic int gack_at(int index);
+    return index < 0 ? -1 : int'(gack_seen[index].at);
+  endfunction
+
+  // one request, and the next on its ID around the first one's GrantAck
+  task automatic run_gack_case(gack_case_t item);
+    int latency;
+    int mark;
+    int first_beat;
+    int ack;
+    int wrong;
+    int next_req;
+    int next_beat;
+    int beats;
+    string name;
+    name = $sformatf("%s (l1_%0d id %0d)", item.name, item.core, item.id);
+    mark = gack_seen.size();
+    l1_id_pick[item.core] = item.id;
+    l1_follow[item.core].push_back(item.next);
+    core_do(item.core, CMD_LOAD, item.first);
+    wait_core(item.core);
+    l1_id_pick[item.core] = -1;
+    wait_quiet();
+    expect_that(l1_follow[item.core].size() == 0, {name, ": the follow-on request was not sent"});
+    l1_follow[item.core].delete();
+
+    first_beat = gack_find(GACK_BEAT, item.core, item.id, item.first, mark);
+    ack = gack_find(GACK_ACK, item.core, item.id, item.first, mark);
+    next_req = gack_find(GACK_REQ, item.core, item.id, item.next.addr, first_beat + 1);
+    next_beat = gack_find(GACK_BEAT, item.core, item.id, item.next.addr, next_req + 1);
+    wrong = item.next.when == FOLLOW_WRONG_ACK ?
+        gack_find(GACK_ACK, item.core, item.id, item.next.wrong_addr, mark) : -1;
+    beats = 0;
+    for (int i = mark; i < gack_seen.size(); i++)
+      if (gack_seen[i].kind == GACK_BEAT && gack_seen[i].core == item.core) beats++;
+    latency = next_beat >= 0 && ack >= 0 ? gack_at(next_beat) - gack_at(ack) : -1;
+    $display("%s: GrantAck at %0d%s, next request at %0d, its first beat at %0d (%s), %0d cycles after the GrantAck",
+             name, gack_at(ack), wrong >= 0 ? $sformatf(" (wrong one at %0d)", gack_at(wrong)) : "",
+             gack_at(next_req), gack_at(next_beat),
+             next_beat >= 0 ? rsp_name(gack_seen[next_beat].op) : "none", latency);
+
+    expect_that(first_beat >= 0 && ack >= 0 && next_req >= 0 && next_beat >= 0, $sformatf(
+                "%s: transfers missing, first beat %0d, GrantAck %0d, next request %0d, its beat %0d",
+                name, gack_at(first_beat), gack_at(ack), gack_at(next_req), gack_at(next_beat)));
+    if (first_beat < 0 || ack < 0 || next_req < 0 || next_beat < 0) return;
+    expect_that(beats == 2, $sformatf("%s: %0d responses to two requests", name, beats));
+    expect_that(gack_seen[first_beat].op == int'(item.first_grant), $sformatf(
+                "%s: first request answered %s, expected %s", name,
+                rsp_name(gack_seen[first_beat].op), item.first_grant.name()));
+    expect_that(gack_seen[next_beat].op == int'(item.next_grant), $sformatf(
+                "%s: next request answered %s, expected %s", name,
+                rsp_name(gack_seen[next_beat].op), item.next_grant.name()));
+    expect_that(gack_at(next_beat) > gack_at(ack), $sformatf(
+                "%s: first beat at %0d, before the GrantAck of its ID at %0d", name,
+                gack_at(next_beat), gack_at(ack)));
+    if (item.budget >= 0)
+      expect_that(latency <= item.budget, $sformatf(
+                  "%s: first beat %0d cycles after the request, budget %0d", name, latency,
+                  item.budget));
+    case (item.next.when)
+      FOLLOW_WITH:
+      expect_that(gack_at(next_req) == gack_at(ack), $sformatf(
+                  "%s: request taken at %0d, its ID's GrantAck at %0d", name, gack_at(next_req),
+                  gack_at(ack)));
+      FOLLOW_BEFORE:
+      expect_that(gack_at(next_req) + 1 == gack_at(ack), $sformatf(
+                  "%s: request taken at %0d, its ID's GrantAck at %0d, expected a cycle later", name,
+                  gack_at(next_req), gack_at(ack)));
+      default: begin
+        expect_that(wrong >= 0 && gack_at(next_req) == gack_at(wrong), $sformatf(
+                    "%s: request taken at %0d, the wrong GrantAck at %0d", name, gack_at(next_req),
+                    gack_at(wrong)));
+        expect_that(gack_at(ack) >= gack_at(wrong) + item.next.ack_delay, $sformatf(
+                    "%s: right GrantAck at %0d, the wrong one at %0d", name, gack_at(ack),
+                    gack_at(wrong)));
+      end
+    endcase
+  endtask
+
+  localparam int GACK_STREAM_LINES = 512;
+  localparam int GACK_STREAM_OPS = 300;
+  localparam int GACK_LATENCY_BINS = 16;
+  localparam int GACK_HIT_BUDGET = 6;
+
+  // Hits of every core, each next request offered with its ID's GrantAck, on all eight IDs of
+  // a core or on one. Only requests taken in the GrantAck's cycle are timed.
+  task automatic gack_hit_stream(string name, bit one_id);
+    stream_mark_t start;
+    stream_mark_t stop;
+    longint unsigned ack_at[NUM_CORES][1<<TXN_ID_W];
+    bit owed[NUM_CORES][1<<TXN_ID_W];
+    bit timed[NUM_CORES][1<<TXN_ID_W];
+    int histogram[GACK_LATENCY_BINS];
+    int with_ack;
+    int before_ack;
+    int after_ack;
+    int samples;
+    int requests;
+    longint sum;
+    int shortest;
+    int longest;
+    int mark;
+    real mean;
+    requests = fabric_requests();
+    for (int c = 0; c < NUM_CORES; c++) begin
+      l1_ops_left[c] = GACK_STREAM_OPS;
+      if (one_id) l1_id_pick[c] = (3 * c + 1) % (1 << TXN_ID_W);
+    end
+    mark = gack_seen.size();
+    gack_watch = 1;
+    run_stream(longint'(GACK_STREAM_OPS) * NUM_CORES, start, stop);
+    wait_quiet();
+    gack_watch = 0;
+    l1_id_pick = '{default: -1};
+    expect_that(fabric_requests() == requests, $sformatf("%s: %0d hits went to the home", name,
+                                                         fabric_requests() - requests));
+
+    ack_at = '{default: '0};
+    owed = '{default: 0};
+    timed = '{default: 0};
+    histogram = '{default: 0};
+    with_ack = 0;
+    before_ack = 0;
+    after_ack = 0;
+    samples = 0;
+    sum = 0;
+    shortest = 0;
+    longest = 0;
+    for (int i = mark; i < gack_seen.size(); i++) begin
+      int c;
+      int id;
+      c  = gack_seen[i].core;
+      id = gack_seen[i].id;
+      case (gack_seen[i].kind)
+        GACK_ACK: begin
+          ack_at[c][id] = gack_seen[i].at;
+          owed[c][id] = 0;
+        end
+        GACK_REQ:
+        if (owed[c][id]) before_ack++;
+        else if (ack_at[c][id] != 0 && ack_at[c][id] == gack_seen[i].at) begin
+          timed[c][id] = 1;
+          with_ack++;
+        end else after_ack++;
+        default: begin
+          owed[c][id] = 1;
+          if (timed[c][id]) begin
+            int latency;
+            latency = int'(gack_seen[i].at - ack_at[c][id]);
+            timed[c][id] = 0;
+            samples++;
+            sum += latency;
+            if (samples == 1 || latency < shortest) shortest = latency;
+            if (latency > longest) longest = latency;
+            histogram[latency < GACK_LATENCY_BINS ? latency : GACK_LATENCY_BINS - 1]++;
+          end
+        end
+      endcase
+    end
+    mean = samples == 0 ? 0.0 : real'(sum) / real'(samples);
+    $display("%s: %0d requests taken with their ID's GrantAck, %0d before it, %0d later or first on their ID",
+             name, with_ack, before_ack, after_ack);
+    $display("%s: GrantAck to the first beat of the request taken with it: mean %0.2f, %0d to %0d cycles",
+             name, mean, shortest, longest);
+    for (int b = 0; b < GACK_LATENCY_BINS; b++)
+      if (histogram[b] > 0)
+        $display("  %0d%s cycles: %0d", b, b == GACK_LATENCY_BINS - 1 ? " or more" : "", histogram[b]);
+    $display("METRIC %s_mean=%0.2f", name, mean);
+    $display("METRIC %s_min=%0d", name, shortest);
+    $display("METRIC %s_max=%0d", name, longest);
+    expect_that(samples == with_ack && with_ack > 0, $sformatf(
+                "%s: %0d requests taken with their ID's GrantAck, %0d of them answered", name,
+                with_ack, samples));
+  endtask
+
+  // A request offered in the cycle of its ID's GrantAck, one cycle before it, or with a
+  // GrantAck for a wrong line, on hits, misses and lines of other cores.
+  task automatic test_gack_same_cycle();
+    line_addr_t shared[$];
+    line_addr_t owned[$];
+    line_addr_t fresh[$];
+    line_addr_t wrong[$];
+    line_addr_t held[$];
+    line_addr_t stream_lines[$];
+    gack_case_t cases[$];
+    log_record_t records[$];
+    int counts[NUM_ERR_CLASSES];
+    int overflow;
+    int wrong_acks;
+    quiet_channels();
+    power_on();
+
+    // lines shared with a remote cluster, owned by the cluster alone, held by no cluster,
+    // held in M by a core, and never used
+    for (int i = 0; i < 10; i++) begin
+      shared.push_back(line_at(i % NUM_BANKS, 80 + i, 'hE00 + i));
+      owned.push_back(line_at(i % NUM_BANKS, 100 + i, 'hE20 + i));
+      fresh.push_back(line_at(i % NUM_BANKS, 120 + i, 'hE40 + i));
+    end
+    for (int i = 0; i < 2; i++) begin
+      held.push_back(line_at(i, 140 + i, 'hE60 + i));
+      wrong.push_back(line_at(i, 150 + i, 'hE70 + i));
+    end
+    make_shared(shared);
+    make_resident(owned, 7);
+    core_run(5, CMD_STORE, held[0]);
+    core_run(6, CMD_STORE, held[1]);
+    core_run(4, CMD_LOAD, owned[1]);
+    core_run(2, CMD_LOAD, shared[7]);
+    wait_quiet();
+
+    cases.push_back(gack_case("hit, then a hit on another line", 0, 1, shared[0], RSP_DATAS,
+                              FOLLOW_WITH, REQ_RDS, shared[1], RSP_DATAS));
+    cases[$].budget = GACK_HIT_BUDGET;
+    cases.push_back(gack_case("miss, then a hit on another line", 7, 0, fresh[6], RSP_DATAE,
+                              FOLLOW_WITH, REQ_RDS, owned[5], RSP_DATAE));
+    cases[$].budget = GACK_HIT_BUDGET;
+    cases.push_back(gack_case("miss, then a miss on another line", 1, 4, fresh[0], RSP_DATAE,
+                              FOLLOW_WITH, REQ_RDS, fresh[1], RSP_DATAE));
+    cases.push_back(gack_case("hit, then an Upg of the same line to the home", 2, 6, shared[2],
+                              RSP_DATAS, FOLLOW_WITH, REQ_UPG, shared[2], RSP_GRANTX));
+    cases.push_back(gack_case("hit, then an Upg of the same line that l1_4 shares", 3, 0, owned[1],
+                              RSP_DATAS, FOLLOW_WITH, REQ_UPG, owned[1], RSP_GRANTX));
+    cases.push_back(gack_case("miss, then RdX of a line l1_5 holds in M", 4, 2, fresh[2], RSP_DATAE,
+                              FOLLOW_WITH, REQ_RDX, held[0], RSP_DATAM));
+    cases.push_back(gack_case("hit, then RdS of a line l1_6 holds in M", 5, 7, owned[2], RSP_DATAE,
+                              FOLLOW_WITH, REQ_RDS, held[1], RSP_DATAS));
+    cases.push_back(gack_case("hit, then RdX of a line l1_2 holds in S", 1, 2, owned[4], RSP_DATAE,
+                              FOLLOW_WITH, REQ_RDX, shared[7], RSP_DATAM));
+    cases.push_back(gack_case("hit, then a hit a cycle before the GrantAck", 6, 3, shared[3],
+                              RSP_DATAS, FOLLOW_BEFORE, REQ_RDS, shared[4], RSP_DATAS));
+    cases.push_back(gack_case("miss, then RdX a cycle before the GrantAck", 7, 5, fresh[3],
+                              RSP_DATAE, FOLLOW_BEFORE, REQ_RDX, owned[3], RSP_DATAM));
+    cases.push_back(gack_case("hit, then an Upg of the same line a cycle before the GrantAck", 2, 1,
+                              shared[8], RSP_DATAS, FOLLOW_BEFORE, REQ_UPG, shared[8], RSP_GRANTX));
+    cases.push_back(gack_case("hit, then a hit with a GrantAck for a wrong line", 3, 7, shared[5],
+                              RSP_DATAS, FOLLOW_WRONG_ACK, REQ_RDS, shared[6], RSP_DATAS));
+    cases[$].next.wrong_addr = wrong[0];
+    cases[$].next.ack_delay = 30;
+    cases.push_back(gack_case("miss, then a miss with a GrantAck for a wrong line", 0, 5, fresh[4],
+                              RSP_DATAE, FOLLOW_WRONG_ACK, REQ_RDS, fresh[5], RSP_DATAE));
+    cases[$].next.wrong_addr = wrong[1];
+    cases[$].next.ack_delay = 45;
+
+    gack_watch = 1;
+    wrong_acks = 0;
+    foreach (cases[i]) begin
+      run_gack_case(cases[i]);
+      if (cases[i].next.when == FOLLOW_WRONG_ACK) wrong_acks++;
+    end
+    gack_watch = 0;
+
+    // the wrong GrantAcks alone are logged, in order
+    read_counters(counts);
+    for (int c = 0; c < NUM_ERR_CLASSES; c++)
+      expect_that(counts[c] == (c == ERRC_CORE ? wrong_acks : 0), $sformatf(
+                  "class counters%s, expected %0d core", counts_text(counts), wrong_acks));
+    pop_log(records, overflow);
+    foreach (records[i]) show_record(records[i]);
+    expect_that(records.size() == wrong_acks && overflow == 0, $sformatf(
+                "%0d log records and %0d overflow, expected %0d and 0", records.size(), overflow,
+                wrong_acks));
+    begin
+      int k;
+      k = 0;
+      foreach (cases[i])
+      if (cases[i].next.when == FOLLOW_WRONG_ACK) begin
+        if (k < records.size())
+          expect_that(records[k].syndrome == SYN_GRANTACK_NONE && records[k].source == ERR_SRC_TRACKER
+                      && records[k].core == cases[i].core && records[k].msg_type == SRSP_GRANTACK &&
+                      records[k].src_node == 0 && records[k].addr == cases[i].next.wrong_addr,
+                      $sformatf(
+                      "log record %0d: %s source %0d core %0d type %0d node %0d %s, expected SYN_GRANTACK_NONE from the tracker for l1_%0d's GrantAck of %s",
+                      k, records[k].syndrome.name(), records[k].source, records[k].core,
+                      records[k].msg_type, records[k].src_node, hex_addr(records[k].addr),
+                      cases[i].core, hex_addr(cases[i].next.wrong_addr)));
+        k++;
+      end
+    end
+    reg_write(REG_CNT_CLEAR, 32'h1FF);
+
+    // hit streams
+    spread_lines(GACK_STREAM_LINES, 'hC00, stream_lines);
+    share_lines(stream_lines);
+    pool = stream_lines;
+    stream_pick = PICK_POOL;
+    gack_hit_stream("gack_hit_stream_8_ids", 0);
+    gack_hit_stream("gack_hit_stream_1_id", 1);
+  endtask

@@ -1,0 +1,2 @@
+-f dv/tb/files.f
++test=gack_same_cycle

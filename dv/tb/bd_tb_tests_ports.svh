@@ -648,3 +648,643 @@
     foreach (gets[i]) text = {text, dut_sent[gets[i]].hdr.tag.escalated ? "1" : "0"};
     return text;
   endfunction
+
+  // BACKOFF_BASE written around Nacks that the test lets onto the RSP port one at a time
+  localparam int BASE_LINES = 4;
+  localparam int BASE_PAIRS = 4;
+  localparam int BASE_OFFSETS = 6;
+  localparam logic [BASE_OFFSETS-1:0][7:0] BASE_OFFSET = {8'sd6, 8'sd3, 8'sd2, 8'sd1, 8'sd0, -8'sd2};
+  localparam logic [BASE_PAIRS-1:0][7:0] BASE_HIGH = {8'd64, 8'd120, 8'd255, 8'd214};
+  localparam logic [BASE_PAIRS-1:0][7:0] BASE_LOW = {8'd0, 8'd1, 8'd10, 8'd83};
+  localparam int BASE_RESET = 'h10;
+  localparam int BASE_ROUNDS = 2;
+  localparam int BASE_FAULT_REPEATS = 4;
+
+  typedef struct {
+    int offset;
+    logic [7:0] old_base;
+    logic [7:0] new_base;
+    req_tag_t tag;
+    longint unsigned written;
+  } base_write_t;
+
+  typedef struct {
+    longint unsigned at;
+    logic [7:0] value;
+  } base_value_t;
+
+  base_value_t base_history[$];
+
+  task automatic write_base(logic [7:0] value);
+    reg_write(REG_BACKOFF_BASE, 32'(value));
+    base_history.push_back('{cycle, value});
+  endtask
+
+  // A write takes effect after the cycle in which its access completes.
+  function automatic int base_in(longint unsigned at);
+    int value;
+    value = BASE_RESET;
+    foreach (base_history[i]) if (base_history[i].at < at) value = int'(base_history[i].value);
+    return value;
+  endfunction
+
+  function automatic int retry_window(int base, int attempt, bit escalated);
+    int window;
+    window = escalated ? base : base << attempt;
+    if (window > BACKOFF_CAP) window = BACKOFF_CAP;
+    return window == 0 ? 1 : window;
+  endfunction
+
+  // the held Nack of the lowest attempt
+  function automatic bit held_nack(output req_tag_t tag);
+    bit found;
+    found = 0;
+    foreach (bag[DUT_NODE][VNET_RSP][i])
+    if (bag[DUT_NODE][VNET_RSP][i].hdr.msg_type == MSG_NACK && bag[DUT_NODE][VNET_RSP][i].due > cycle &&
+          (!found || bag[DUT_NODE][VNET_RSP][i].hdr.tag.attempt < tag.attempt)) begin
+      tag   = bag[DUT_NODE][VNET_RSP][i].hdr.tag;
+      found = 1;
+    end
+    return found;
+  endfunction
+
+  function automatic void release_nack(req_tag_t tag);
+    foreach (bag[DUT_NODE][VNET_RSP][i])
+    if (bag[DUT_NODE][VNET_RSP][i].hdr.msg_type == MSG_NACK &&
+        bag[DUT_NODE][VNET_RSP][i].hdr.tag == tag)
+      bag[DUT_NODE][VNET_RSP][i].due = 0;
+  endfunction
+
+  function automatic int nack_taken(req_tag_t tag);
+    for (int i = dut_received.size() - 1; i >= 0; i--)
+    if (dut_received[i].fault == 0 && dut_received[i].hdr.msg_type == MSG_NACK &&
+        dut_received[i].hdr.tag == tag)
+      return int'(dut_received_cycle[i]);
+    return -1;
+  endfunction
+
+  // A Nack let out at a falling edge is shown from the next rising edge and taken at the one
+  // after. A write started at a rising edge completes two rising edges later.
+  task automatic nack_beside_write(req_tag_t tag, int offset, logic [7:0] value,
+                                   output longint unsigned written);
+    @(posedge clk);
+    fork
+      begin
+        cycles(offset < 0 ? -offset : 0);
+        @(negedge clk);
+        release_nack(tag);
+      end
+      begin
+        cycles(offset > 0 ? offset : 0);
+        write_base(value);
+        written = cycle;
+      end
+    join
+  endtask
+
+  function automatic void plan_base_writes(int threshold, ref base_write_t plan[$]);
+    base_write_t item;
+    plan.delete();
+    for (int round = 0; round < BASE_ROUNDS; round++)
+    for (int k = 0; k < BASE_OFFSETS; k++)
+    for (int grow = 0; grow < 2; grow++) begin
+      int pair;
+      pair = rnd(BASE_PAIRS);
+      item.offset = int'($signed(BASE_OFFSET[k]));
+      item.old_base = grow ? BASE_LOW[pair] : BASE_HIGH[pair];
+      item.new_base = grow ? BASE_HIGH[pair] : BASE_LOW[pair];
+      plan.insert(rnd(plan.size() + 1), item);
+    end
+
+    // 214 to 83 in the cycle after the Nack, several times
+    if (threshold == 2)
+      for (int i = 0; i < BASE_FAULT_REPEATS; i++) begin
+        item.offset = 1;
+        item.old_base = 8'd214;
+        item.new_base = 8'd83;
+        plan.insert(rnd(plan.size() + 1), item);
+      end
+  endfunction
+
+  // timed writes by the offset reached (index offset + BASE_SPAN) and direction
+  localparam int BASE_SPAN = 16;
+  int base_covered[2 * BASE_SPAN][2];
+  // draws past the window of the value that did not apply: writes up to the Nack's cycle, later ones
+  int base_telling[2];
+
+  // Every Nack of the lines is matched to its retry by entry, generation and attempt. A retry
+  // later than its window is legal only if the REQ port took another request in every cycle
+  // from the end of the window on.
+  task automatic check_base_retries(line_addr_t lines[$], int threshold, int sent_mark,
+                                    int received_mark, base_write_t plan[$]);
+    int retry_of[int];
+    bit port_taken[longint unsigned];
+    int checked;
+    for (int s = sent_mark; s < dut_sent.size(); s++)
+    if (dut_sent[s].vnet == VNET_REQ) begin
+      retry_of[attempt_key(dut_sent[s].hdr.tag)] = s;
+      port_taken[dut_sent_cycle[s]] = 1;
+    end
+    checked = 0;
+    for (int r = received_mark; r < dut_received.size(); r++) begin
+      req_tag_t tag;
+      int attempt;
+      int base;
+      int window;
+      int delay;
+      int retry;
+      int idle;
+      longint unsigned taken;
+      if (dut_received[r].fault != 0 || dut_received[r].hdr.msg_type != MSG_NACK ||
+          !(dut_received[r].hdr.addr inside {lines}))
+        continue;
+      tag = dut_received[r].hdr.tag;
+      taken = dut_received_cycle[r];
+      attempt = int'(tag.attempt);
+      base = base_in(taken + 1);
+      tag.attempt = tag.attempt + 1;
+      if (!retry_of.exists(attempt_key(tag))) begin
+        fail(test_name, $sformatf("no retry after the Nack of attempt %0d of entry %0d taken at cycle %0d",
+                                  attempt, tag.entry, taken));
+        continue;
+      end
+      retry = retry_of[attempt_key(tag)];
+      window = retry_window(base, attempt, dut_sent[retry].hdr.tag.escalated);
+      delay = int'(dut_sent_cycle[retry] - taken) - 3;
+      idle = 0;
+      for (longint unsigned c = taken + 3 + longint'(window); c < dut_sent_cycle[retry]; c++)
+        if (!port_taken.exists(c)) idle++;
+      checked++;
+      expect_that(delay >= 1 && (delay <= window || idle == 0), $sformatf(
+                  "retry of entry %0d attempt %0d taken at cycle %0d, %0d + 3 cycles after its Nack at %0d, BACKOFF_BASE %0d in cycle %0d, window %0d, REQ port idle in %0d cycles past the window",
+                  tag.entry, attempt + 1, dut_sent_cycle[retry], delay, taken, base, taken + 1,
+                  window, idle));
+      expect_that(dut_sent[retry].hdr.tag.escalated == (attempt + 1 >= threshold), $sformatf(
+                  "retry with attempt %0d has escalated %b, ESC_THRESHOLD %0d", attempt + 1,
+                  dut_sent[retry].hdr.tag.escalated, threshold));
+
+      // a timed write: the offset reached and whether the draw tells the two values apart
+      foreach (plan[i])
+      if (plan[i].tag == dut_received[r].hdr.tag) begin
+        int offset;
+        int other;
+        bit grow;
+        offset = int'(plan[i].written) - int'(taken);
+        grow = plan[i].new_base > plan[i].old_base;
+        if (offset > -BASE_SPAN && offset < BASE_SPAN) base_covered[offset+BASE_SPAN][grow]++;
+        other = retry_window(offset > 0 ? plan[i].new_base : plan[i].old_base, attempt,
+                             dut_sent[retry].hdr.tag.escalated);
+        if (delay > other) base_telling[offset > 0]++;
+        $display("Nack of entry %0d attempt %0d at cycle %0d, BACKOFF_BASE %0d to %0d at cycle %0d (t %0s%0d): window %0d, other %0d, d %0d",
+                 tag.entry, attempt, taken, plan[i].old_base, plan[i].new_base, plan[i].written,
+                 offset < 0 ? "-" : "+", offset < 0 ? -offset : offset, window, other, delay);
+      end
+    end
+    $display("ESC_THRESHOLD %0d: %0d retries checked", threshold, checked);
+    expect_that(checked >= plan.size(), $sformatf("%0d retries checked for %0d timed writes", checked,
+                                                 plan.size()));
+  endtask
+
+  task automatic test_backoff_base_write();
+    req_bound = 20000;
+    quiet_channels();
+    power_on();
+    write_base(8'd214);
+    for (int phase = 0; phase < 2; phase++) begin
+      int threshold;
+      line_addr_t lines[$];
+      base_write_t plan[$];
+      int sent_mark;
+      int received_mark;
+      threshold = phase == 0 ? 2 : 15;
+      reg_write(REG_ESC_THRESHOLD, 32'(threshold));
+      plan_base_writes(threshold, plan);
+      for (int i = 0; i < BASE_LINES; i++) lines.push_back(line_at(i, 60 + i, 'hD00 + 16 * phase + i));
+
+      // the remote clusters keep every line busy at the home, and every Nack is held
+      foreach (lines[i]) begin
+        hold_message(MSG_UNBLOCK, 1 + i % NUM_REMOTE, lines[i], 0, HOLD_FOREVER, 1);
+        remote_do(i % NUM_REMOTE, CMD_STORE, lines[i]);
+      end
+      wait_remotes(2000);
+      hold_message(MSG_NACK, HOME_NODE, '0, 1, HOLD_FOREVER, -1);
+      sent_mark = dut_sent.size();
+      received_mark = dut_received.size();
+      foreach (lines[i]) core_do(i, CMD_LOAD, lines[i]);
+
+      foreach (plan[i]) begin
+        req_tag_t tag;
+        bit found;
+        longint unsigned written;
+        found = 0;
+        for (int waited = 0; waited < 1000 && !found; waited++) begin
+          @(posedge clk);
+          found = held_nack(tag);
+        end
+        if (!found) begin
+          fail(test_name, $sformatf("no Nack held for timed write %0d of %0d", i, plan.size()));
+          break;
+        end
+        if (base_history[$].value != plan[i].old_base) write_base(plan[i].old_base);
+        plan[i].tag = tag;
+        nack_beside_write(tag, plan[i].offset, plan[i].new_base, written);
+        plan[i].written = written;
+        for (int waited = 0; waited < 100 && nack_taken(tag) < 0; waited++) @(posedge clk);
+        expect_that(nack_taken(tag) >= 0, $sformatf("the Nack of attempt %0d was not taken",
+                                                   tag.attempt));
+      end
+
+      // free the lines
+      stop_holding(MSG_NACK, HOME_NODE);
+      void'(release_from(MSG_NACK, HOME_NODE, DUT_NODE, '0, 1));
+      foreach (lines[i]) void'(release_from(MSG_UNBLOCK, 1 + i % NUM_REMOTE, HOME_NODE, lines[i], 0));
+      wait_cores();
+      wait_quiet();
+      foreach (lines[i])
+        expect_that(get_state(i, lines[i]) == CL_S, $sformatf("l1_%0d holds %s in %s after its read",
+                    i, hex_addr(lines[i]), get_state(i, lines[i]).name()));
+      check_base_retries(lines, threshold, sent_mark, received_mark, plan);
+    end
+
+    // every offset in both directions, and draws that only one of the two values allows
+    for (int k = 0; k < BASE_OFFSETS; k++)
+    for (int grow = 0; grow < 2; grow++) begin
+      int offset;
+      offset = int'($signed(BASE_OFFSET[k]));
+      expect_that(base_covered[offset+BASE_SPAN][grow] > 0, $sformatf(
+                  "no write that %s the window completed %0d cycles after a Nack",
+                  grow ? "grows" : "shrinks", offset));
+    end
+    $display("draws past the window of the other value: %0d for writes up to the Nack's cycle, %0d for later ones",
+             base_telling[0], base_telling[1]);
+    expect_that(base_telling[0] > 0 && base_telling[1] > 0,
+                "no draw told the values before and after the write apart");
+  endtask
+
+  // core transfers around GrantAcks
+  typedef enum int {
+    GACK_REQ,
+    GACK_ACK,
+    GACK_BEAT
+  } gack_kind_e;
+
+  typedef struct {
+    gack_kind_e kind;
+    longint unsigned at;
+    int core;
+    int id;
+    line_addr_t addr;
+    int op;
+  } gack_seen_t;
+
+  bit gack_watch = 0;
+  gack_seen_t gack_seen[$];
+
+  function automatic void gack_see(gack_kind_e kind, int core, logic [TXN_ID_W-1:0] id,
+                                   logic [PA_W-1:0] pa, int op);
+    gack_seen.push_back('{kind, cycle, core, int'(id), pa[PA_W-1:LINE_OFFSET_W], op});
+  endfunction
+
+  always @(posedge clk) begin
+    if (gack_watch && rst_n)
+      for (int c = 0; c < NUM_CORES; c++) begin
+        if (tb.core_srsp_valid[c] && tb.core_srsp_ready[c] && tb.core_srsp_op[c] == SRSP_GRANTACK)
+          gack_see(GACK_ACK, c, tb.core_srsp_id[c], tb.core_srsp_addr[c], SRSP_GRANTACK);
+        if (tb.core_req_valid[c] && tb.core_req_ready[c])
+          gack_see(GACK_REQ, c, tb.core_req_id[c], tb.core_req_addr[c], int'(tb.core_req_op[c]));
+        if (tb.core_rsp_valid[c] && tb.core_rsp_ready[c] && !tb.core_rsp_beat[c] &&
+            tb.core_rsp_op[c] != RSP_WBACK)
+          gack_see(GACK_BEAT, c, tb.core_rsp_id[c], tb.core_rsp_addr[c], int'(tb.core_rsp_op[c]));
+      end
+  end
+
+  function automatic int gack_find(gack_kind_e kind, int core, int id, line_addr_t addr, int from);
+    for (int i = from < 0 ? 0 : from; i < gack_seen.size(); i++)
+    if (gack_seen[i].kind == kind && gack_seen[i].core == core && gack_seen[i].id == id &&
+        gack_seen[i].addr == addr)
+      return i;
+    return -1;
+  endfunction
+
+  typedef struct {
+    string name;
+    int core;
+    int id;
+    line_addr_t first;
+    core_rsp_op_e first_grant;
+    follow_t next;
+    core_rsp_op_e next_grant;
+    int budget;
+  } gack_case_t;
+
+  function automatic gack_case_t gack_case(string name, int core, int id, line_addr_t first,
+                                           core_rsp_op_e first_grant, follow_e when,
+                                           core_req_op_e op, line_addr_t addr,
+                                           core_rsp_op_e next_grant);
+    gack_case_t item;
+    item.name = name;
+    item.core = core;
+    item.id = id;
+    item.first = first;
+    item.first_grant = first_grant;
+    item.next = '{first, when, op, addr, '0, 0};
+    item.next_grant = next_grant;
+    item.budget = -1;
+    return item;
+  endfunction
+
+  function automatic string rsp_name(int op);
+    core_rsp_op_e kind;
+    kind = core_rsp_op_e'(op);
+    return kind.name();
+  endfunction
+
+  function automatic int gack_at(int index);
+    return index < 0 ? -1 : int'(gack_seen[index].at);
+  endfunction
+
+  // one request, and the next on its ID around the first one's GrantAck
+  task automatic run_gack_case(gack_case_t item);
+    int latency;
+    int mark;
+    int first_beat;
+    int ack;
+    int wrong;
+    int next_req;
+    int next_beat;
+    int beats;
+    string name;
+    name = $sformatf("%s (l1_%0d id %0d)", item.name, item.core, item.id);
+    mark = gack_seen.size();
+    l1_id_pick[item.core] = item.id;
+    l1_follow[item.core].push_back(item.next);
+    core_do(item.core, CMD_LOAD, item.first);
+    wait_core(item.core);
+    l1_id_pick[item.core] = -1;
+    wait_quiet();
+    expect_that(l1_follow[item.core].size() == 0, {name, ": the follow-on request was not sent"});
+    l1_follow[item.core].delete();
+
+    first_beat = gack_find(GACK_BEAT, item.core, item.id, item.first, mark);
+    ack = gack_find(GACK_ACK, item.core, item.id, item.first, mark);
+    next_req = gack_find(GACK_REQ, item.core, item.id, item.next.addr, first_beat + 1);
+    next_beat = gack_find(GACK_BEAT, item.core, item.id, item.next.addr, next_req + 1);
+    wrong = item.next.when == FOLLOW_WRONG_ACK ?
+        gack_find(GACK_ACK, item.core, item.id, item.next.wrong_addr, mark) : -1;
+    beats = 0;
+    for (int i = mark; i < gack_seen.size(); i++)
+      if (gack_seen[i].kind == GACK_BEAT && gack_seen[i].core == item.core) beats++;
+    latency = next_beat >= 0 && ack >= 0 ? gack_at(next_beat) - gack_at(ack) : -1;
+    $display("%s: GrantAck at %0d%s, next request at %0d, its first beat at %0d (%s), %0d cycles after the GrantAck",
+             name, gack_at(ack), wrong >= 0 ? $sformatf(" (wrong one at %0d)", gack_at(wrong)) : "",
+             gack_at(next_req), gack_at(next_beat),
+             next_beat >= 0 ? rsp_name(gack_seen[next_beat].op) : "none", latency);
+
+    expect_that(first_beat >= 0 && ack >= 0 && next_req >= 0 && next_beat >= 0, $sformatf(
+                "%s: transfers missing, first beat %0d, GrantAck %0d, next request %0d, its beat %0d",
+                name, gack_at(first_beat), gack_at(ack), gack_at(next_req), gack_at(next_beat)));
+    if (first_beat < 0 || ack < 0 || next_req < 0 || next_beat < 0) return;
+    expect_that(beats == 2, $sformatf("%s: %0d responses to two requests", name, beats));
+    expect_that(gack_seen[first_beat].op == int'(item.first_grant), $sformatf(
+                "%s: first request answered %s, expected %s", name,
+                rsp_name(gack_seen[first_beat].op), item.first_grant.name()));
+    expect_that(gack_seen[next_beat].op == int'(item.next_grant), $sformatf(
+                "%s: next request answered %s, expected %s", name,
+                rsp_name(gack_seen[next_beat].op), item.next_grant.name()));
+    expect_that(gack_at(next_beat) > gack_at(ack), $sformatf(
+                "%s: first beat at %0d, before the GrantAck of its ID at %0d", name,
+                gack_at(next_beat), gack_at(ack)));
+    if (item.budget >= 0)
+      expect_that(latency <= item.budget, $sformatf(
+                  "%s: first beat %0d cycles after the request, budget %0d", name, latency,
+                  item.budget));
+    case (item.next.when)
+      FOLLOW_WITH:
+      expect_that(gack_at(next_req) == gack_at(ack), $sformatf(
+                  "%s: request taken at %0d, its ID's GrantAck at %0d", name, gack_at(next_req),
+                  gack_at(ack)));
+      FOLLOW_BEFORE:
+      expect_that(gack_at(next_req) + 1 == gack_at(ack), $sformatf(
+                  "%s: request taken at %0d, its ID's GrantAck at %0d, expected a cycle later", name,
+                  gack_at(next_req), gack_at(ack)));
+      default: begin
+        expect_that(wrong >= 0 && gack_at(next_req) == gack_at(wrong), $sformatf(
+                    "%s: request taken at %0d, the wrong GrantAck at %0d", name, gack_at(next_req),
+                    gack_at(wrong)));
+        expect_that(gack_at(ack) >= gack_at(wrong) + item.next.ack_delay, $sformatf(
+                    "%s: right GrantAck at %0d, the wrong one at %0d", name, gack_at(ack),
+                    gack_at(wrong)));
+      end
+    endcase
+  endtask
+
+  localparam int GACK_STREAM_LINES = 512;
+  localparam int GACK_STREAM_OPS = 300;
+  localparam int GACK_LATENCY_BINS = 16;
+  localparam int GACK_HIT_BUDGET = 6;
+
+  // Hits of every core, each next request offered with its ID's GrantAck, on all eight IDs of
+  // a core or on one. Only requests taken in the GrantAck's cycle are timed.
+  task automatic gack_hit_stream(string name, bit one_id);
+    stream_mark_t start;
+    stream_mark_t stop;
+    longint unsigned ack_at[NUM_CORES][1<<TXN_ID_W];
+    bit owed[NUM_CORES][1<<TXN_ID_W];
+    bit timed[NUM_CORES][1<<TXN_ID_W];
+    int histogram[GACK_LATENCY_BINS];
+    int with_ack;
+    int before_ack;
+    int after_ack;
+    int samples;
+    int requests;
+    longint sum;
+    int shortest;
+    int longest;
+    int mark;
+    real mean;
+    requests = fabric_requests();
+    for (int c = 0; c < NUM_CORES; c++) begin
+      l1_ops_left[c] = GACK_STREAM_OPS;
+      if (one_id) l1_id_pick[c] = (3 * c + 1) % (1 << TXN_ID_W);
+    end
+    mark = gack_seen.size();
+    gack_watch = 1;
+    run_stream(longint'(GACK_STREAM_OPS) * NUM_CORES, start, stop);
+    wait_quiet();
+    gack_watch = 0;
+    l1_id_pick = '{default: -1};
+    expect_that(fabric_requests() == requests, $sformatf("%s: %0d hits went to the home", name,
+                                                         fabric_requests() - requests));
+
+    ack_at = '{default: '0};
+    owed = '{default: 0};
+    timed = '{default: 0};
+    histogram = '{default: 0};
+    with_ack = 0;
+    before_ack = 0;
+    after_ack = 0;
+    samples = 0;
+    sum = 0;
+    shortest = 0;
+    longest = 0;
+    for (int i = mark; i < gack_seen.size(); i++) begin
+      int c;
+      int id;
+      c  = gack_seen[i].core;
+      id = gack_seen[i].id;
+      case (gack_seen[i].kind)
+        GACK_ACK: begin
+          ack_at[c][id] = gack_seen[i].at;
+          owed[c][id] = 0;
+        end
+        GACK_REQ:
+        if (owed[c][id]) before_ack++;
+        else if (ack_at[c][id] != 0 && ack_at[c][id] == gack_seen[i].at) begin
+          timed[c][id] = 1;
+          with_ack++;
+        end else after_ack++;
+        default: begin
+          owed[c][id] = 1;
+          if (timed[c][id]) begin
+            int latency;
+            latency = int'(gack_seen[i].at - ack_at[c][id]);
+            timed[c][id] = 0;
+            samples++;
+            sum += latency;
+            if (samples == 1 || latency < shortest) shortest = latency;
+            if (latency > longest) longest = latency;
+            histogram[latency < GACK_LATENCY_BINS ? latency : GACK_LATENCY_BINS - 1]++;
+          end
+        end
+      endcase
+    end
+    mean = samples == 0 ? 0.0 : real'(sum) / real'(samples);
+    $display("%s: %0d requests taken with their ID's GrantAck, %0d before it, %0d later or first on their ID",
+             name, with_ack, before_ack, after_ack);
+    $display("%s: GrantAck to the first beat of the request taken with it: mean %0.2f, %0d to %0d cycles",
+             name, mean, shortest, longest);
+    for (int b = 0; b < GACK_LATENCY_BINS; b++)
+      if (histogram[b] > 0)
+        $display("  %0d%s cycles: %0d", b, b == GACK_LATENCY_BINS - 1 ? " or more" : "", histogram[b]);
+    $display("METRIC %s_mean=%0.2f", name, mean);
+    $display("METRIC %s_min=%0d", name, shortest);
+    $display("METRIC %s_max=%0d", name, longest);
+    expect_that(samples == with_ack && with_ack > 0, $sformatf(
+                "%s: %0d requests taken with their ID's GrantAck, %0d of them answered", name,
+                with_ack, samples));
+  endtask
+
+  // A request offered in the cycle of its ID's GrantAck, one cycle before it, or with a
+  // GrantAck for a wrong line, on hits, misses and lines of other cores.
+  task automatic test_gack_same_cycle();
+    line_addr_t shared[$];
+    line_addr_t owned[$];
+    line_addr_t fresh[$];
+    line_addr_t wrong[$];
+    line_addr_t held[$];
+    line_addr_t stream_lines[$];
+    gack_case_t cases[$];
+    log_record_t records[$];
+    int counts[NUM_ERR_CLASSES];
+    int overflow;
+    int wrong_acks;
+    quiet_channels();
+    power_on();
+
+    // lines shared with a remote cluster, owned by the cluster alone, held by no cluster,
+    // held in M by a core, and never used
+    for (int i = 0; i < 10; i++) begin
+      shared.push_back(line_at(i % NUM_BANKS, 80 + i, 'hE00 + i));
+      owned.push_back(line_at(i % NUM_BANKS, 100 + i, 'hE20 + i));
+      fresh.push_back(line_at(i % NUM_BANKS, 120 + i, 'hE40 + i));
+    end
+    for (int i = 0; i < 2; i++) begin
+      held.push_back(line_at(i, 140 + i, 'hE60 + i));
+      wrong.push_back(line_at(i, 150 + i, 'hE70 + i));
+    end
+    make_shared(shared);
+    make_resident(owned, 7);
+    core_run(5, CMD_STORE, held[0]);
+    core_run(6, CMD_STORE, held[1]);
+    core_run(4, CMD_LOAD, owned[1]);
+    core_run(2, CMD_LOAD, shared[7]);
+    wait_quiet();
+
+    cases.push_back(gack_case("hit, then a hit on another line", 0, 1, shared[0], RSP_DATAS,
+                              FOLLOW_WITH, REQ_RDS, shared[1], RSP_DATAS));
+    cases[$].budget = GACK_HIT_BUDGET;
+    cases.push_back(gack_case("miss, then a hit on another line", 7, 0, fresh[6], RSP_DATAE,
+                              FOLLOW_WITH, REQ_RDS, owned[5], RSP_DATAE));
+    cases[$].budget = GACK_HIT_BUDGET;
+    cases.push_back(gack_case("miss, then a miss on another line", 1, 4, fresh[0], RSP_DATAE,
+                              FOLLOW_WITH, REQ_RDS, fresh[1], RSP_DATAE));
+    cases.push_back(gack_case("hit, then an Upg of the same line to the home", 2, 6, shared[2],
+                              RSP_DATAS, FOLLOW_WITH, REQ_UPG, shared[2], RSP_GRANTX));
+    cases.push_back(gack_case("hit, then an Upg of the same line that l1_4 shares", 3, 0, owned[1],
+                              RSP_DATAS, FOLLOW_WITH, REQ_UPG, owned[1], RSP_GRANTX));
+    cases.push_back(gack_case("miss, then RdX of a line l1_5 holds in M", 4, 2, fresh[2], RSP_DATAE,
+                              FOLLOW_WITH, REQ_RDX, held[0], RSP_DATAM));
+    cases.push_back(gack_case("hit, then RdS of a line l1_6 holds in M", 5, 7, owned[2], RSP_DATAE,
+                              FOLLOW_WITH, REQ_RDS, held[1], RSP_DATAS));
+    cases.push_back(gack_case("hit, then RdX of a line l1_2 holds in S", 1, 2, owned[4], RSP_DATAE,
+                              FOLLOW_WITH, REQ_RDX, shared[7], RSP_DATAM));
+    cases.push_back(gack_case("hit, then a hit a cycle before the GrantAck", 6, 3, shared[3],
+                              RSP_DATAS, FOLLOW_BEFORE, REQ_RDS, shared[4], RSP_DATAS));
+    cases.push_back(gack_case("miss, then RdX a cycle before the GrantAck", 7, 5, fresh[3],
+                              RSP_DATAE, FOLLOW_BEFORE, REQ_RDX, owned[3], RSP_DATAM));
+    cases.push_back(gack_case("hit, then an Upg of the same line a cycle before the GrantAck", 2, 1,
+                              shared[8], RSP_DATAS, FOLLOW_BEFORE, REQ_UPG, shared[8], RSP_GRANTX));
+    cases.push_back(gack_case("hit, then a hit with a GrantAck for a wrong line", 3, 7, shared[5],
+                              RSP_DATAS, FOLLOW_WRONG_ACK, REQ_RDS, shared[6], RSP_DATAS));
+    cases[$].next.wrong_addr = wrong[0];
+    cases[$].next.ack_delay = 30;
+    cases.push_back(gack_case("miss, then a miss with a GrantAck for a wrong line", 0, 5, fresh[4],
+                              RSP_DATAE, FOLLOW_WRONG_ACK, REQ_RDS, fresh[5], RSP_DATAE));
+    cases[$].next.wrong_addr = wrong[1];
+    cases[$].next.ack_delay = 45;
+
+    gack_watch = 1;
+    wrong_acks = 0;
+    foreach (cases[i]) begin
+      run_gack_case(cases[i]);
+      if (cases[i].next.when == FOLLOW_WRONG_ACK) wrong_acks++;
+    end
+    gack_watch = 0;
+
+    // the wrong GrantAcks alone are logged, in order
+    read_counters(counts);
+    for (int c = 0; c < NUM_ERR_CLASSES; c++)
+      expect_that(counts[c] == (c == ERRC_CORE ? wrong_acks : 0), $sformatf(
+                  "class counters%s, expected %0d core", counts_text(counts), wrong_acks));
+    pop_log(records, overflow);
+    foreach (records[i]) show_record(records[i]);
+    expect_that(records.size() == wrong_acks && overflow == 0, $sformatf(
+                "%0d log records and %0d overflow, expected %0d and 0", records.size(), overflow,
+                wrong_acks));
+    begin
+      int k;
+      k = 0;
+      foreach (cases[i])
+      if (cases[i].next.when == FOLLOW_WRONG_ACK) begin
+        if (k < records.size())
+          expect_that(records[k].syndrome == SYN_GRANTACK_NONE && records[k].source == ERR_SRC_TRACKER
+                      && records[k].core == cases[i].core && records[k].msg_type == SRSP_GRANTACK &&
+                      records[k].src_node == 0 && records[k].addr == cases[i].next.wrong_addr,
+                      $sformatf(
+                      "log record %0d: %s source %0d core %0d type %0d node %0d %s, expected SYN_GRANTACK_NONE from the tracker for l1_%0d's GrantAck of %s",
+                      k, records[k].syndrome.name(), records[k].source, records[k].core,
+                      records[k].msg_type, records[k].src_node, hex_addr(records[k].addr),
+                      cases[i].core, hex_addr(cases[i].next.wrong_addr)));
+        k++;
+      end
+    end
+    reg_write(REG_CNT_CLEAR, 32'h1FF);
+
+    // hit streams
+    spread_lines(GACK_STREAM_LINES, 'hC00, stream_lines);
+    share_lines(stream_lines);
+    pool = stream_lines;
+    stream_pick = PICK_POOL;
+    gack_hit_stream("gack_hit_stream_8_ids", 0);
+    gack_hit_stream("gack_hit_stream_1_id", 1);
+  endtask

@@ -26,6 +26,7 @@ module bd_bank_back
   logic p2_held;
   slot_t p2_slot;
   logic p2_no_slot;
+  logic p2_live;
   logic p2_act;
   bank_evt_t p2_evt;
   logic dec_evt_valid;
@@ -167,11 +168,14 @@ module bd_bank_back
   );
 
   // A pass that would answer its core without a slot is retried and changes
-  // nothing else.
+  // nothing else. A dead pass (a poison update whose way was written, or a
+  // request that ingress cancelled) changes nothing and makes no event; it
+  // goes on to P4 only to give back the slot it may hold.
   assign p2_held = pipe.p2_rsv || pipe.p2_grant;
   assign p2_slot = pipe.p2_grant ? pipe.p2_grant_slot : pipe.p2_slot;
   assign p2_no_slot = dec_rsp_write && !p2_held;
-  assign p2_act = pipe.p2_valid && !p2_no_slot;
+  assign p2_live = !p2_no_slot && !pipe.p2_dead;
+  assign p2_act = pipe.p2_valid && p2_live;
 
   always_comb begin
     p2_evt = dec_evt;
@@ -185,7 +189,7 @@ module bd_bank_back
   assign pipe.lru_way = dec_lru_way;
 
   // directory write, whole set
-  assign p2_dir_wr = p2_act && dec_dir_we && !pipe.p2_dead;
+  assign p2_dir_wr = p2_act && dec_dir_we;
 
   always_comb begin
     p2_dir_next = pipe.p2_dir;
@@ -195,8 +199,9 @@ module bd_bank_back
   assign pipe.dir_wr = p2_dir_wr;
   assign pipe.dir_next = p2_dir_next;
 
-  // Only a fill writes tags. It does so in its own P2 cycle from the P2
-  // registers, so the closed P0 slot does not wait for the decode.
+  // Only a fill writes tags. It loads them into the front's tag write
+  // register in its own P2 cycle, from the P2 registers, so a P0 slot that the
+  // register closes does not wait for the decode.
   assign p2_tag_wr = pipe.p2_valid && (pipe.p2_pass.kind == PASS_FILL);
 
   always_comb begin
@@ -237,7 +242,7 @@ module bd_bank_back
   assign wbb.req = p2_act && dec_wbb_req;
 
   // event out, registered
-  assign p2_evt_valid = pipe.p2_valid && dec_evt_valid;
+  assign p2_evt_valid = pipe.p2_valid && dec_evt_valid && !pipe.p2_dead;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -273,16 +278,16 @@ module bd_bank_back
       p3_way_q <= dec_data_way;
       p3_rsv_q <= p2_held;
       p3_slot_q <= p2_slot;
-      p3_rsp_write_q <= dec_rsp_write && !p2_no_slot;
+      p3_rsp_write_q <= dec_rsp_write && p2_live;
       p3_rsp_op_q <= dec_rsp_op;
       p3_from_pass_q <= dec_from_pass;
       p3_line_poison_q <= dec_line_poison;
-      p3_wbb_write_q <= dec_wbb_write && !p2_no_slot;
+      p3_wbb_write_q <= dec_wbb_write && p2_live;
       p3_wbb_idx_q <= wbb.idx;
-      p3_fwd_send_q <= dec_fwd_send && !p2_no_slot;
+      p3_fwd_send_q <= dec_fwd_send && p2_live;
       p3_fwd_dirty_q <= dec_fwd_dirty;
       p3_fwd_q <= pipe.p2_pass.fwd;
-      p3_wb_not_owner_q <= dec_wb_not_owner && !p2_no_slot;
+      p3_wb_not_owner_q <= dec_wb_not_owner && p2_live;
       p3_pass_data_q <= pipe.p2_pass.data;
       p3_pass_poison_q <= pipe.p2_pass.poison;
     end

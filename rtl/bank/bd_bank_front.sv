@@ -55,6 +55,8 @@ module bd_bank_front
   slot_t p1_slot_q;
   logic p1_held;
   logic p1_dead_q;
+  logic p1_new_q;
+  logic p1_cancel;
   tag_set_t p1_tags_q;
   logic p1_tags_ram_q;
   dir_set_t p1_dir_q;
@@ -95,6 +97,17 @@ module bd_bank_front
   logic ask_wb;
   logic ask_p0;
 
+  // fill order
+  logic fill_aged_q;
+  logic new_alone;
+
+  // tag write register
+  logic tw_valid_q;
+  set_t tw_set_q;
+  tag_set_t tw_tags_q;
+  logic tw_force;
+  logic tw_ram_wr;
+
   // P2 as seen from here
   set_t p2_set;
   logic dir_wr_en;
@@ -113,7 +126,12 @@ module bd_bank_front
   end
 
   assign src_valid[SRC_POISON] = pipe.poison_valid;
-  assign src_valid[SRC_FILL] = fill.valid;
+  // A fill in its first cycle on offer goes after a new request: it yields
+  // when the new request would win without it, and keeps its place above
+  // every other source. From its second cycle on offer it ranks first again.
+  assign new_alone = src_valid[SRC_NEW] && !src_valid[SRC_POISON] && !src_valid[SRC_DONE] &&
+      !src_valid[SRC_FWD] && !src_valid[SRC_WB] && !src_valid[SRC_REPLAY];
+  assign src_valid[SRC_FILL] = fill.valid && (fill_aged_q || !new_alone);
   assign src_valid[SRC_DONE] = done.valid && !src_blocked[SRC_DONE];
   assign src_valid[SRC_FWD] = fwd.valid;
   assign src_valid[SRC_WB] = wb.valid && wb_held;
@@ -140,8 +158,17 @@ module bd_bank_front
     src_blocked[SRC_NEW] = rsp.rsp_full[src_core[SRC_NEW]];
   end
 
-  // P0 arbitration
-  assign p0_open = rst_n && !init.sweep_valid && !pipe.tag_wr_slot && (!p1_valid_q || !p1_hold);
+  // the fill on offer stays there until it is taken
+  always_ff @(posedge clk) begin
+    if (!rst_n) fill_aged_q <= 1'b0;
+    else fill_aged_q <= fill.valid && !fill.ready;
+  end
+
+  // P0 arbitration. Only a fill that reaches P2 while the tag write register
+  // still holds an earlier fill's set closes P0, for the cycle in which the
+  // older tags are written to the array.
+  assign tw_force = pipe.tag_wr_slot && tw_valid_q;
+  assign p0_open = rst_n && !init.sweep_valid && !tw_force && (!p1_valid_q || !p1_hold);
 
   bd_bank_arb #(
       .NUM_SRC  (NUM_SRC),
@@ -180,7 +207,9 @@ module bd_bank_front
   assign wb_slot = wb_slot_valid_q ? wb_slot_q : rsp.rsv_slot;
   assign p1_held = p1_rsv_q || grant_p1;
 
-  assign p1_needs_slot = p1_valid_q && (p1_pass_q.kind inside {PASS_REQ, PASS_SNPDONE}) && !p1_held;
+  // a killed pass asks for no slot
+  assign p1_needs_slot = p1_valid_q && (p1_pass_q.kind inside {PASS_REQ, PASS_SNPDONE}) &&
+      !p1_held && !p1_dead_q && !p1_cancel;
   assign wb_needs_slot = wb.valid && !wb_held && !rsp.rsp_full[src_core[SRC_WB]];
   assign p0_needs_slot = issue && (p0_pass.kind inside {PASS_REQ, PASS_SNPDONE});
 
@@ -242,15 +271,34 @@ module bd_bank_front
   assign pipe.p2_grant = rsp.rsv_grant && ask_p1_q && ask_moved_q;
   assign pipe.p2_grant_slot = rsp.rsv_slot;
 
+  // Tag write register. A fill loads its set's tags in its P2 cycle, and the
+  // register goes to the array in the next cycle in which P0 issues nothing:
+  // one with no pick, or the one that a fill reaching P2 closes while the
+  // register is loaded. A reset drops it, as the sweep leaves every way invalid.
+  assign tw_ram_wr = tw_valid_q && !issue;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) tw_valid_q <= 1'b0;
+    else if (pipe.tag_wr_slot) tw_valid_q <= 1'b1;
+    else if (tw_ram_wr) tw_valid_q <= 1'b0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (pipe.tag_wr_slot) begin
+      tw_set_q  <= pipe.tag_wr_set;
+      tw_tags_q <= pipe.tag_wr_tags;
+    end
+  end
+
   // tag and directory arrays
   bd_tag_array u_tags (
       .clk(clk),
       .rd_en(issue),
       .rd_set(p0_set),
       .rd_tags(tag_rd),
-      .wr_en(pipe.tag_wr_slot),
-      .wr_set(pipe.tag_wr_set),
-      .wr_tags(pipe.tag_wr_tags)
+      .wr_en(tw_ram_wr),
+      .wr_set(tw_set_q),
+      .wr_tags(tw_tags_q)
   );
 
   always_comb begin
@@ -275,7 +323,7 @@ module bd_bank_front
       .wr_entries(dir_wr_entries)
   );
 
-  // P1 views, with P2 writes bypassed in
+  // P1 views, with P2 writes and the tag write register bypassed in
   assign p2_set  = addr_set(pipe.p2_pass.addr);
   assign p1_tags = p1_tags_ram_q ? tag_rd : p1_tags_q;
   assign p1_dir  = p1_dir_ram_q ? dir_rd : p1_dir_q;
@@ -299,6 +347,16 @@ module bd_bank_front
   assign poison_kill_p1 = pipe.data_wr && p1_valid_q && p1_pass_q.kind == PASS_POISON &&
       p2_set == p1_set && pipe.data_way == p1_pass_q.way;
 
+  // Ingress voids the new request taken in the cycle before with cancel. That
+  // pass is in P1 then, held or not, and goes on dead: it makes no event,
+  // writes nothing and gives back in P4 any slot it holds.
+  always_ff @(posedge clk) begin
+    if (!rst_n) p1_new_q <= 1'b0;
+    else p1_new_q <= src_take[SRC_NEW];
+  end
+
+  assign p1_cancel = new_req.cancel && p1_new_q;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       p1_valid_q <= 1'b0;
@@ -315,8 +373,9 @@ module bd_bank_front
       p1_rsv_q <= issue_src == SRC_W'(SRC_WB);
       p1_slot_q <= wb_slot;
       p1_dead_q <= poison_kill_p0;
-      p1_tags_ram_q <= !(pipe.tag_wr && p2_set == p0_set);
-      p1_tags_q <= pipe.tags_next;
+      // the P2 fill is newer than the register, the register than the array
+      p1_tags_ram_q <= !(pipe.tag_wr && p2_set == p0_set) && !(tw_valid_q && tw_set_q == p0_set);
+      p1_tags_q <= (pipe.tag_wr && p2_set == p0_set) ? pipe.tags_next : tw_tags_q;
       p1_dir_ram_q <= !(pipe.dir_wr && p2_set == p0_set);
       p1_dir_q <= pipe.dir_next;
     end else if (p1_valid_q) begin
@@ -324,7 +383,7 @@ module bd_bank_front
         p1_rsv_q  <= 1'b1;
         p1_slot_q <= rsp.rsv_slot;
       end
-      p1_dead_q <= p1_dead_q || poison_kill_p1;
+      p1_dead_q <= p1_dead_q || poison_kill_p1 || p1_cancel;
       p1_tags_ram_q <= 1'b0;
       p1_dir_ram_q <= 1'b0;
       if (pipe.tag_wr && p2_set == p1_set) p1_tags_q <= pipe.tags_next;
@@ -386,7 +445,7 @@ module bd_bank_front
       pipe.p2_pass <= p1_pass_q;
       pipe.p2_rsv <= p1_held;
       pipe.p2_slot <= grant_p1 ? rsp.rsv_slot : p1_slot_q;
-      pipe.p2_dead <= p1_dead_q || poison_kill_p1;
+      pipe.p2_dead <= p1_dead_q || poison_kill_p1 || p1_cancel;
       pipe.p2_tags <= (pipe.tag_wr && p2_set == p1_set) ? pipe.tags_next : p1_tags;
       pipe.p2_dir <= p1_dir;
       pipe.p2_hit <= p1_hit;

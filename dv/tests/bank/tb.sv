@@ -105,6 +105,45 @@ module tb;
   int cancel_count;
   int slot_retries;
 
+  // Cancels by ingress: the plan for the next new-request takes (1 cancels),
+  // then a random share of them. A killed request is offered again when
+  // cancel_requeue is set, as ingress keeps it in its port register. A killed
+  // pass makes no event and no response, and gives back in P4 the slot it may
+  // hold: at the earliest four cycles after its take, and before the P4 of any
+  // pass taken after it.
+  typedef struct {
+    core_t core;
+    int cyc;
+  } killed_t;
+
+  bit cancel_plan[$];
+  int cancel_pct;
+  bit cancel_requeue;
+  bit cancel_drive;
+  killed_t killed_q[$];
+  int kill_count;
+  int kill_slot_count;
+  int kill_held_count;
+
+  // passes in the order P0 took them
+  typedef struct {
+    int src;
+    pass_t pass;
+    int cyc;
+  } take_t;
+
+  take_t take_log[$];
+
+  // coverage of the tag write register, read from the design (not a check)
+  int cov_tw_force;
+  int cov_tw_drain;
+  int cov_tw_load_held;
+  int cov_tw_drain_held;
+  int cov_tw_bypass;
+  int cov_tw_fill_bypass;
+  int cov_p2_bypass;
+  int cov_tw_reset;
+
   // source queues
   pass_t src_q[NUM_SRC][$];
   bit reactions_on;
@@ -305,6 +344,7 @@ module tb;
   localparam int ACT_SEND_REPLAY = 3;
   localparam int ACT_RELEASE = 4;
   localparam int ACT_WBB_RETIRE = 5;
+  localparam int ACT_SEND_NEW = 6;
 
   action_t actions[$];
   bit trk_busy[NUM_TRK];
@@ -469,6 +509,7 @@ module tb;
       ACT_SEND_DONE: src_q[SRC_DONE].push_back(a.pass);
       ACT_SEND_FWD: src_q[SRC_FWD].push_back(a.pass);
       ACT_SEND_REPLAY: src_q[SRC_REPLAY].push_back(a.pass);
+      ACT_SEND_NEW: src_q[SRC_NEW].push_back(a.pass);
       ACT_RELEASE: begin
         if (set_in_flight(addr_set(pool_addr[a.index]))) return 0;
         if (lock_trk[a.index] == int'(a.pass.trk)) lock_trk[a.index] = -1;
@@ -501,8 +542,12 @@ module tb;
     set_t ps;
     dir_set_t pd;
     action_t keep[$];
+    int retire_before;
 
     cycle <= cycle + 1;
+    cancel_drive  = 0;
+    retire_before = -1;
+    if (!rst_n && dut.u_front.tw_valid_q) cov_tw_reset++;
 
     if (rst_n) begin
       // passes taken this cycle
@@ -520,7 +565,35 @@ module tb;
         if (a.pass.kind inside {PASS_REQ, PASS_SNPDONE} && full_vis[a.pass.trk[TRK_W-1-:CORE_W]])
           fail("pass issued for a core with no free response line");
         accepted.push_back(a);
+        take_log.push_back('{taken, a.pass, cycle});
+        if (taken == SRC_NEW) begin
+          if (cancel_plan.size() > 0) cancel_drive = cancel_plan.pop_front();
+          else cancel_drive = cancel_pct > 0 && $urandom_range(99) < cancel_pct;
+        end
+        if (cancel_drive) begin
+          killed_t k;
+          void'(accepted.pop_back());
+          k.core = a.pass.trk[TRK_W-1-:CORE_W];
+          k.cyc  = cycle;
+          killed_q.push_back(k);
+          kill_count++;
+          if (cancel_requeue) schedule($urandom_range(6, 1), ACT_SEND_NEW, a.pass, 0);
+        end
       end
+      if (new_req_if.cancel && dut.u_front.p1_hold) kill_held_count++;
+
+      // coverage of the tag write register
+      if (dut.u_front.tw_force) cov_tw_force++;
+      if (dut.u_front.tw_ram_wr && !dut.u_front.tw_force) cov_tw_drain++;
+      if (dut.u_front.p1_hold && dut.pipe.tag_wr_slot) cov_tw_load_held++;
+      if (dut.u_front.p1_hold && dut.u_front.tw_ram_wr) cov_tw_drain_held++;
+      if (dut.u_front.issue && dut.u_front.tw_valid_q &&
+          dut.u_front.tw_set_q == dut.u_front.p0_set) begin
+        cov_tw_bypass++;
+        if (dut.u_front.p0_pass.kind == PASS_FILL) cov_tw_fill_bypass++;
+      end
+      if (dut.u_front.issue && dut.pipe.tag_wr && dut.u_front.p2_set == dut.u_front.p0_set)
+        cov_p2_bypass++;
       if (wb_if.valid && !wb_if.ready) wb_wait_cyc = cycle;
       if (p0_blocked()) hold_cycles++;
 
@@ -564,6 +637,7 @@ module tb;
         end else begin
           a = accepted.pop_front();
           p = a.pass;
+          retire_before = a.cyc;
           lk = look_addr(p.addr);
           claim = '{0, '0};
           if (p.kind == PASS_EVICT && wbb_claims.size() > 0) claim = wbb_claims[0];
@@ -659,9 +733,15 @@ module tb;
             slot_state[er.core][rsp_if.cancel_slot] = 0;
           end
         end
+      end else if (rsp_if.cancel_valid && !rsp_if.wr_valid &&
+                   killed_give_back(rsp_if.cancel_core, rsp_if.cancel_slot)) begin
+        kill_slot_count++;
       end else if (rsp_if.wr_valid || rsp_if.cancel_valid) begin
         fail("response line or cancel with no pass in P4");
       end
+
+      // killed passes taken before a pass now in P3 are past P4
+      while (killed_q.size() > 0 && killed_q[0].cyc < retire_before) void'(killed_q.pop_front());
 
       if (wbb_if.wr_valid) begin
         if (exp_wbb.size() == 0) begin
@@ -718,6 +798,7 @@ module tb;
       drive_pass[k]  = drive_valid[k] ? src_q[k][0] : '0;
     end
     new_req_if.valid <= drive_valid[SRC_NEW];
+    new_req_if.cancel <= cancel_drive;
     new_req_if.req.core <= drive_pass[SRC_NEW].trk[TRK_W-1-:CORE_W];
     new_req_if.req.id <= drive_pass[SRC_NEW].trk[TXN_ID_W-1:0];
     new_req_if.req.op <= drive_pass[SRC_NEW].op;
@@ -752,6 +833,20 @@ module tb;
     for (int k = 0; k < NUM_WBB; k++) wbb_free_vis[k] <= wbb_state[k] == 0;
     wbb_full_vis <= wbb_full;
   end
+
+  // a slot given back in P4 by a killed pass of the core, which frees it
+  function automatic bit killed_give_back(core_t c, logic [RSP_SLOT_W-1:0] slot);
+    for (int i = 0; i < killed_q.size(); i++) begin
+      if (killed_q[i].cyc > cycle - 4) return 0;
+      if (killed_q[i].core == c) begin
+        if (slot_state[c][slot] != 1) fail("a killed pass gave back a slot that was not reserved");
+        slot_state[c][slot] = 0;
+        for (int j = 0; j <= i; j++) void'(killed_q.pop_front());
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
 
   function automatic outcome_t slot_retry(pass_t p);
     outcome_t r;
@@ -793,6 +888,7 @@ module tb;
         quiet++;
       else quiet = 0;
     end
+    killed_q.delete();
   endtask
 
   task automatic expect_evt(evt_kind_e kind, output bank_evt_t e);
@@ -1531,6 +1627,374 @@ module tb;
   endtask
 
   // ------------------------------------------------------------------
+  // cancel, fill order and the tag write register
+  function automatic pass_t fill_pass(int core, int id, line_addr_t a, way_t way, grant_e grant,
+                                      core_vec_t cores);
+    pass_t p;
+    p = '0;
+    p.kind = PASS_FILL;
+    p.trk = trk_of(core, id);
+    p.rac = rac_idx_t'(p.trk);
+    p.addr = a;
+    p.way = way;
+    p.grant = grant;
+    p.cores = cores;
+    p.has_data = 1;
+    p.data = random_line();
+    return p;
+  endfunction
+
+  // waits until P0 took a pass of source src for line a, logged at index from or later
+  task automatic wait_take(int src, line_addr_t a, int from, output int cyc);
+    int waited;
+    waited = 0;
+    cyc = -1;
+    while (cyc < 0) begin
+      for (int i = from; i < take_log.size(); i++)
+      if (cyc < 0 && take_log[i].src == src && take_log[i].pass.addr == a) cyc = take_log[i].cyc;
+      if (cyc < 0) begin
+        @(posedge clk);
+        waited++;
+        if (waited > 500) begin
+          fail($sformatf("pass for %h never taken", a));
+          return;
+        end
+      end
+    end
+  endtask
+
+  task automatic wait_takes(int from, int n);
+    int waited;
+    waited = 0;
+    while (take_log.size() < from + n && waited < 500) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (take_log.size() < from + n) fail("passes never taken");
+  endtask
+
+  // the sources of takes from index from on, in order, one a cycle
+  task automatic check_take_order(int from, int srcs[], string what);
+    for (int i = 0; i < srcs.size(); i++) begin
+      if (take_log.size() <= from + i) begin
+        fail($sformatf("%s: take %0d missing", what, i));
+        return;
+      end
+      if (take_log[from+i].src != srcs[i])
+        fail($sformatf("%s: take %0d from source %0d, expected %0d", what, i, take_log[from+i].src,
+                       srcs[i]));
+      if (i > 0 && take_log[from+i].cyc != take_log[from].cyc + i)
+        fail($sformatf("%s: take %0d %0d cycles after the first, expected %0d", what, i,
+                       take_log[from+i].cyc - take_log[from].cyc, i));
+    end
+  endtask
+
+  function automatic void no_slot_reserved(string what);
+    for (int c = 0; c < NUM_CORES; c++)
+    for (int k = 0; k < RSP_LINES; k++)
+    if (slot_state[c][k] == 1) fail($sformatf("%s: slot %0d of core %0d still reserved", what, k, c));
+  endfunction
+
+  task automatic test_cancel();
+    bank_evt_t e;
+    way_t way;
+    line_addr_t a;
+    line_addr_t b;
+    int kills;
+    int slots;
+    int held;
+    a = line(23, 'hE00);
+    b = line(23, 'hE01);
+    cancel_requeue = 0;
+    install(0, 0, REQ_RDS, a, GRANT_S, way);
+    drain();
+    evt_log.delete();
+    rsp_log.delete();
+    rsp_cyc_log.delete();
+    kills = kill_count;
+    slots = kill_slot_count;
+
+    // a hit that ingress cancels makes no event and no response
+    cancel_plan.push_back(1);
+    request(1, 0, REQ_RDS, a);
+    drain();
+    if (kill_count != kills + 1) fail("request not cancelled");
+    if (evt_log.size() != 0) fail("cancelled hit made an event");
+    if (rsp_log.size() != 0) fail("cancelled hit wrote a response line");
+    no_slot_reserved("cancelled hit");
+    // and did not make core 1 a sharer: core 0 alone holds the S line, so its
+    // RdX goes to the home instead of snooping core 1
+    req_evt(0, 1, REQ_RDX, a, EVT_MISS, e);
+    if (e.way != way || e.victim_valid) fail("GetX of the only sharer");
+    fill_line(0, 1, a, way, GRANT_M, 8'h01);
+    drain();
+
+    // a miss that ingress cancels claims no way and touches no pseudo-LRU bit
+    cancel_plan.push_back(1);
+    request(2, 0, REQ_RDS, b);
+    drain();
+    if (evt_log.size() != 0) fail("cancelled miss made an event");
+    no_slot_reserved("cancelled miss");
+    req_evt(2, 0, REQ_RDS, b, EVT_MISS, e);
+    fill_line(2, 0, b, e.way, GRANT_S, 8'h04);
+    drain();
+    evt_log.delete();
+
+    // the request behind a pass of its set is held in P1 when ingress cancels it
+    held = kill_held_count;
+    cancel_plan.push_back(0);
+    cancel_plan.push_back(1);
+    request(3, 0, REQ_RDS, b);
+    request(4, 0, REQ_RDS, b);
+    expect_evt(EVT_GRANT, e);
+    if (e.trk != trk_of(3, 0)) fail("grant for the cancelled request");
+    drain();
+    if (evt_log.size() != 0) fail("cancelled request held in P1 made an event");
+    if (kill_held_count == held) fail("no cancel met a pass held in P1");
+    no_slot_reserved("cancelled held request");
+    last_rsp(RSP_DATAS);
+    if (rsp_log.size() != 0) fail("cancelled held request wrote a response line");
+
+    // back to back takes, every other one cancelled
+    evt_log.delete();
+    cancel_plan = {1, 0, 1, 0, 1, 1, 0};
+    request(5, 0, REQ_RDS, line(24, 'hE02));
+    request(5, 1, REQ_RDS, line(24, 'hE03));
+    request(6, 0, REQ_RDS, b);
+    request(6, 1, REQ_RDS, a);
+    request(7, 0, REQ_RDX, line(25, 'hE04));
+    request(7, 1, REQ_RDX, b);
+    request(7, 2, REQ_RDS, line(25, 'hE05));
+    drain();
+    if (evt_log.size() != 3) fail($sformatf("%0d events for 3 requests not cancelled", evt_log.size()));
+    no_slot_reserved("cancelled back to back");
+    if (kill_slot_count == slots) fail("no cancelled request gave back a slot");
+    evt_log.delete();
+    rsp_log.delete();
+    rsp_cyc_log.delete();
+  endtask
+
+  task automatic test_fill_order();
+    bank_evt_t e;
+    way_t way;
+    line_addr_t h[3];
+    line_addr_t x[4];
+    way_t wx[4];
+    int from;
+    int t0;
+    int lat_new;
+    int lat_fill;
+    // lines that their sharer's RdS hits, in sets of their own
+    for (int k = 0; k < 3; k++) begin
+      h[k] = line(26 + k, 'hF00);
+      install(k, 4, REQ_RDS, h[k], GRANT_S, way);
+    end
+    for (int k = 0; k < 4; k++) begin
+      x[k] = line(49 + k, 'hF01);
+      req_evt(4 + k, 4, REQ_RDX, x[k], EVT_MISS, e);
+      wx[k] = e.way;
+    end
+    drain();
+    evt_log.delete();
+
+    // a fill in its first cycle on offer goes after a new request, then first again
+    from = take_log.size();
+    src_q[SRC_FILL].push_back(fill_pass(4, 4, x[0], wx[0], GRANT_M, 8'h10));
+    request(0, 5, REQ_RDS, h[0]);
+    request(1, 5, REQ_RDS, h[1]);
+    request(2, 5, REQ_RDS, h[2]);
+    wait_takes(from, 4);
+    check_take_order(from, '{SRC_NEW, SRC_FILL, SRC_NEW, SRC_NEW}, "fill and new requests");
+    drain();
+
+    // it keeps its place above every other source
+    from = take_log.size();
+    src_q[SRC_FILL].push_back(fill_pass(5, 4, x[1], wx[1], GRANT_M, 8'h20));
+    forward(1, MSG_FWDGETS, line(52, 'hF02), 0, '0, 0);
+    request(0, 6, REQ_RDS, h[0]);
+    wait_takes(from, 3);
+    check_take_order(from, '{SRC_FILL, SRC_FWD, SRC_NEW}, "fill, forward and new request");
+    drain();
+
+    // and above a replay, with a new request waiting
+    from = take_log.size();
+    src_q[SRC_FILL].push_back(fill_pass(6, 4, x[2], wx[2], GRANT_M, 8'h40));
+    request(0, 7, REQ_RDS, h[0]);
+    begin
+      pass_t p;
+      p = '0;
+      p.kind = PASS_REQ;
+      p.replay = 1;
+      p.trk = trk_of(1, 7);
+      p.op = REQ_RDS;
+      p.addr = h[1];
+      src_q[SRC_REPLAY].push_back(p);
+    end
+    wait_takes(from, 3);
+    check_take_order(from, '{SRC_FILL, SRC_REPLAY, SRC_NEW}, "fill, replay and new request");
+    drain();
+
+    // with nothing else on offer a fill goes in its first cycle, as a new request does
+    from = take_log.size();
+    t0 = cycle;
+    request(1, 6, REQ_RDS, h[1]);
+    wait_takes(from, 1);
+    lat_new = take_log[from].cyc - t0;
+    drain();
+    from = take_log.size();
+    t0 = cycle;
+    src_q[SRC_FILL].push_back(fill_pass(7, 4, x[3], wx[3], GRANT_M, 8'h80));
+    wait_takes(from, 1);
+    lat_fill = take_log[from].cyc - t0;
+    if (lat_fill != lat_new)
+      fail($sformatf("lone fill taken after %0d cycles, a lone request after %0d", lat_fill,
+                     lat_new));
+    drain();
+    evt_log.delete();
+    rsp_log.delete();
+    rsp_cyc_log.delete();
+  endtask
+
+  // Fills back to back to one set, with traffic that keeps P0 busy (so the
+  // tag write register stays loaded) or reads of the same set (held in P1,
+  // so it drains), and reads of the new lines right behind the fills.
+  task automatic test_tag_register();
+    bank_evt_t e;
+    way_t way;
+    line_addr_t h[4];
+    line_addr_t r[4];
+    for (int k = 0; k < 4; k++) begin
+      h[k] = line(53 + k, 'hF10);
+      install(k, 6, REQ_RDS, h[k], GRANT_S, way);
+      r[k] = line(36 + k, 'hF11);
+      install(4 + k, 6, REQ_RDS, r[k], GRANT_S, way);
+    end
+    drain();
+    evt_log.delete();
+    for (int v = 0; v < 16; v++) begin
+      int s;
+      int gap;
+      bit same;
+      line_addr_t a;
+      line_addr_t b;
+      line_addr_t c;
+      way_t wa;
+      way_t wb;
+      way_t wc;
+      int from;
+      int ta;
+      int tb;
+      s = v % 4;
+      gap = v % 8;
+      same = v >= 8;
+      a = line(36 + s, 'hE40 + 3 * v);
+      b = line(36 + s, 'hE41 + 3 * v);
+      c = line(57 + s, 'hE42 + 3 * v);
+      req_evt(1, 7, REQ_RDS, a, EVT_MISS, e);
+      wa = e.way;
+      req_evt(2, 7, REQ_RDS, b, EVT_MISS, e);
+      wb = e.way;
+      if (wb == wa) fail("second miss of a set took a busy way");
+      req_evt(3, 7, REQ_RDS, c, EVT_MISS, e);
+      wc = e.way;
+      drain();
+      evt_log.delete();
+      from = take_log.size();
+      src_q[SRC_FILL].push_back(fill_pass(1, 7, a, wa, GRANT_S, 8'h02));
+      for (int k = 0; k < 8; k++) begin
+        if (same && k % 2 == 1) request(k, 0, REQ_RDS, r[s]);
+        else request(k, 0, REQ_RDS, h[k%4]);
+      end
+      wait_take(SRC_FILL, a, from, ta);
+      idle(gap);
+      src_q[SRC_FILL].push_back(fill_pass(2, 7, b, wb, GRANT_S, 8'h04));
+      src_q[SRC_FILL].push_back(fill_pass(3, 7, c, wc, GRANT_S, 8'h08));
+      if (v % 2 == 1) request(5, 1, REQ_RDS, a);
+      wait_take(SRC_FILL, b, from, tb);
+      request(6, 1, REQ_RDS, b);
+      request(7, 1, REQ_RDS, a);
+      request(0, 1, REQ_RDS, r[s]);
+      drain();
+      evt_log.delete();
+      // every line of the set is found
+      req_evt(0, 2, REQ_RDS, a, EVT_GRANT, e);
+      req_evt(0, 3, REQ_RDS, b, EVT_GRANT, e);
+      req_evt(0, 4, REQ_RDS, c, EVT_GRANT, e);
+      req_evt(0, 5, REQ_RDS, r[s], EVT_GRANT, e);
+      drain();
+      evt_log.delete();
+    end
+    $display("tag write register: forced %0d drained %0d (with P1 held: loaded %0d drained %0d)",
+             cov_tw_force, cov_tw_drain, cov_tw_load_held, cov_tw_drain_held);
+    $display("tag reads bypassed: from the register %0d (fills %0d), from P2 %0d", cov_tw_bypass,
+             cov_tw_fill_bypass, cov_p2_bypass);
+    if (cov_tw_force == 0 || cov_tw_drain == 0 || cov_tw_load_held == 0 ||
+        cov_tw_drain_held == 0 || cov_tw_bypass == 0 || cov_tw_fill_bypass == 0 ||
+        cov_p2_bypass == 0)
+      fail("a case of the tag write register was not reached");
+    rsp_log.delete();
+    rsp_cyc_log.delete();
+  endtask
+
+  // reset in the middle of traffic, with every bookkeeping queue cleared
+  task automatic reset_midway();
+    rst_n <= 1'b0;
+    @(posedge clk);
+    for (int k = 0; k < NUM_SRC; k++) src_q[k].delete();
+    accepted.delete();
+    exp_rsp.delete();
+    exp_wbb.delete();
+    exp_fwd.delete();
+    exp_err.delete();
+    dir_writes.delete();
+    wbb_claims.delete();
+    evt_log.delete();
+    rsp_log.delete();
+    rsp_cyc_log.delete();
+    killed_q.delete();
+    cancel_plan.delete();
+    for (int c = 0; c < NUM_CORES; c++) for (int k = 0; k < RSP_LINES; k++) slot_state[c][k] = 0;
+    do_reset();
+  endtask
+
+  // a reset while the tag write register holds a fill's tags: the sweep
+  // leaves every way invalid, so the line misses into way 0 after it
+  task automatic test_tag_reset();
+    bank_evt_t e;
+    line_addr_t a;
+    way_t wa;
+    int from;
+    int ta;
+    int loaded;
+    loaded = cov_tw_reset;
+    for (int v = 0; v < 4; v++) begin
+      a = line(61, 'hE80 + v);
+      req_evt(1, 0, REQ_RDS, a, EVT_MISS, e);
+      wa = e.way;
+      drain();
+      evt_log.delete();
+      from = take_log.size();
+      src_q[SRC_FILL].push_back(fill_pass(1, 0, a, wa, GRANT_E, 8'h02));
+      for (int k = 0; k < 8; k++) request(k, 1, REQ_RDS, line(62 + k, 'hE90 + v));
+      wait_take(SRC_FILL, a, from, ta);
+      idle(1 + v);
+      reset_midway();
+      req_evt(1, 0, REQ_RDS, a, EVT_MISS, e);
+      if (e.way != 0 || e.victim_valid) fail("a line of the tag write register survived the reset");
+      fill_line(1, 0, a, e.way, GRANT_E, 8'h02);
+      drain();
+      req_evt(1, 1, REQ_RDS, a, EVT_GRANT, e);
+      req_evt(2, 1, REQ_RDS, line(61, 'hE80 + v + 1), EVT_MISS, e);
+      if (e.way == 0 || e.victim_valid) fail("second line after the reset");
+      drain();
+      evt_log.delete();
+    end
+    if (cov_tw_reset == loaded) fail("no reset met a loaded tag write register");
+    rsp_log.delete();
+    rsp_cyc_log.delete();
+  endtask
+
+  // ------------------------------------------------------------------
   task automatic test_random();
     int outstanding;
     line_addr_t pool_lines[40];
@@ -1648,6 +2112,19 @@ module tb;
     rsp_count = 0;
     cancel_count = 0;
     slot_retries = 0;
+    cancel_pct = 0;
+    cancel_requeue = 0;
+    kill_count = 0;
+    kill_slot_count = 0;
+    kill_held_count = 0;
+    cov_tw_force = 0;
+    cov_tw_drain = 0;
+    cov_tw_load_held = 0;
+    cov_tw_drain_held = 0;
+    cov_tw_bypass = 0;
+    cov_tw_fill_bypass = 0;
+    cov_p2_bypass = 0;
+    cov_tw_reset = 0;
     wb_wait_cyc = -1;
     for (int c = 0; c < NUM_CORES; c++) short_cyc[c] = -1;
     rsp_if.rsv_grant = 1'b0;
@@ -1683,6 +2160,10 @@ module tb;
     test_ecc();
     test_poison_burst();
     test_locked_ways();
+    test_cancel();
+    test_fill_order();
+    test_tag_register();
+    test_tag_reset();
 
     // reset in the middle of traffic, then a request waiting for the first cycle after the sweep
     request(0, 7, REQ_RDS, line(25, 'hB00));
@@ -1714,6 +2195,8 @@ module tb;
     rsp_log.delete();
     rsp_cyc_log.delete();
 
+    cancel_pct = 8;
+    cancel_requeue = 1;
     test_random();
     drain();
 
@@ -1730,6 +2213,10 @@ module tb;
     if (slot_state[c][k] == 1) fail($sformatf("slot %0d of core %0d still reserved", k, c));
     $display("response lines %0d, cancels %0d, retries for a slot %0d, hold cycles %0d",
              rsp_count, cancel_count, slot_retries, hold_cycles);
+    $display("killed requests %0d, slots they gave back %0d, killed while held in P1 %0d",
+             kill_count, kill_slot_count, kill_held_count);
+    $display("tag write register: forced %0d drained %0d, reads from it %0d, loaded at a reset %0d",
+             cov_tw_force, cov_tw_drain, cov_tw_bypass, cov_tw_reset);
     finish("bank");
   end
 

@@ -46,6 +46,9 @@ module bd_core_ingress
   logic [NUM_BANKS-1:0] bank_req_valid;
   logic [NUM_BANKS-1:0] bank_req_ready;
   core_req_t [NUM_BANKS-1:0] bank_req;
+  logic [NUM_BANKS-1:0] bank_from_port;
+  logic [NUM_BANKS-1:0] bank_cancel;
+  logic [NUM_BANKS-1:0] bank_cancel_q;
   logic [NUM_BANKS-1:0] bank_wb_valid;
   logic [NUM_BANKS-1:0] bank_wb_ready;
   logic [NUM_BANKS-1:0] bank_wb_held;
@@ -62,6 +65,7 @@ module bd_core_ingress
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_if
     assign req_out[b].valid = bank_req_valid[b];
     assign req_out[b].req = bank_req[b];
+    assign req_out[b].cancel = bank_cancel_q[b];
     assign bank_req_ready[b] = req_out[b].ready;
     assign wb_out[b].valid = bank_wb_valid[b];
     assign wb_out[b].pass = bank_wb_pass[b];
@@ -85,6 +89,8 @@ module bd_core_ingress
   core_req_t [NUM_CORES-1:0] port_req_q;
   logic [NUM_CORES-1:0] last_valid_q;
   txn_id_t [NUM_CORES-1:0] last_id_q;
+  logic [NUM_CORES-1:0] verdict_q;
+  logic [NUM_CORES-1:0] ack_given;
 
   logic [NUM_CORES-1:0] port_take;
   logic [NUM_CORES-1:0] port_bad_op;
@@ -93,6 +99,10 @@ module bd_core_ingress
   logic [NUM_CORES-1:0] port_leave;
   logic [NUM_CORES-1:0] port_drop;
   bank_t [NUM_CORES-1:0] port_bank;
+
+  // copies for the bank picks, a cycle old
+  core_vec_t rsp_full_q;
+  core_vec_t given_back_q;
 
   // request slots, one per core and transaction ID
   logic [NUM_CORES-1:0][NUM_IDS-1:0] slot_valid_q;
@@ -122,12 +132,21 @@ module bd_core_ingress
     logic await_ack;
     logic [NUM_IDS-1:0] rel_hit;
     logic same_id;
+    trk_idx_t new_trk;
+    line_addr_t new_addr;
+    logic new_rel_hit;
+    logic new_acked;
+    logic new_free;
+    logic new_pass;
+    logic stay_acked;
+    logic stay_free;
+    logic stay_pass;
 
     assign trk  = {core_t'(c), port_req_q[c].id};
     assign busy = trk_alloc.busy[trk];
 
     // Each entry of the core is compared and the hit is picked by ID after, so
-    // that the ID mux is not ahead of the compare on the path to the bank requests.
+    // that the ID mux is not ahead of the compare on the path to the tracker claim.
     for (genvar i = 0; i < NUM_IDS; i++) begin : g_rel
       assign rel_hit[i] = trk_alloc.rel_main[{core_t'(c), txn_id_t'(i)}] &&
           (trk_alloc.rel_addr[{core_t'(c), txn_id_t'(i)}] == port_req_q[c].addr);
@@ -154,16 +173,38 @@ module bd_core_ingress
     assign trk_alloc.valid[c] = port_leave[c];
     assign trk_alloc.req[c] = port_req_q[c];
 
+    // predicted check of the next cycle's port request
+    assign new_trk = {core_t'(c), txn_id_t'(core_req_id[c])};
+    assign new_addr = core_req_addr[c][PA_W-1:LINE_OFFSET_W];
+    assign new_rel_hit = trk_alloc.rel_main[new_trk] && (trk_alloc.rel_addr[new_trk] == new_addr);
+
+    // A GrantAck handed to the tracker now leaves its entry idle in the next cycle,
+    // with the release record on the GrantAck's line.
+    assign new_acked = ack_given[c] && (srsp_head[c].id == core_req_id[c]);
+    assign new_free = new_acked ? (srsp_head[c].addr != new_addr) :
+        !trk_alloc.busy[new_trk] && !trk_alloc.await_ack[new_trk] && !new_rel_hit;
+    assign stay_acked = ack_given[c] && (srsp_head[c].id == port_req_q[c].id);
+    assign stay_free = stay_acked ? (srsp_head[c].addr != port_req_q[c].addr) :
+        !busy && !trk_alloc.await_ack[trk] && !rel_hit[port_req_q[c].id];
+
+    // The port's request of this cycle may claim the same entry, which the tracker
+    // shows busy a cycle late, so a new request on the port's ID is not predicted to pass.
+    assign new_pass = (core_req_op_e'(core_req_op[c]) != REQ_RSVD) &&
+        !(port_valid_q[c] && (port_req_q[c].id == core_req_id[c])) && new_free;
+    assign stay_pass = (port_req_q[c].op != REQ_RSVD) && stay_free;
+
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         port_valid_q[c] <= 1'b0;
         last_valid_q[c] <= 1'b0;
         last_id_q[c] <= '0;
+        verdict_q[c] <= 1'b0;
       end else begin
         if (port_take[c]) port_valid_q[c] <= 1'b1;
         else if (port_leave[c] || port_drop[c]) port_valid_q[c] <= 1'b0;
         last_valid_q[c] <= port_leave[c];
         last_id_q[c] <= port_req_q[c].id;
+        verdict_q[c] <= port_take[c] ? new_pass : stay_pass;
       end
     end
 
@@ -244,7 +285,8 @@ module bd_core_ingress
       assign slot_req[c][b].id = slot_pick[c][b];
       assign slot_req[c][b].op = slot_op_q[c][slot_pick[c][b]];
       assign slot_req[c][b].addr = slot_addr_q[c][slot_pick[c][b]];
-      assign bypass_offer[c][b] = port_good[c] && (port_bank[c] == bank_t'(b)) && !slot_any[c][b];
+      assign bypass_offer[c][b] = port_valid_q[c] && verdict_q[c] && (port_bank[c] == bank_t'(b)) &&
+          !slot_any[c][b];
     end
   end
 
@@ -258,17 +300,22 @@ module bd_core_ingress
 
     // A core with no free response line is left out, so it never holds the bank,
     // and so is a core whose replay or completion the tracker gave back, so that
-    // its own new requests cannot take every slot the pass waits for.
+    // its own new requests cannot take every slot the pass waits for. Both come
+    // from the copies of the cycle before, and the bank's own rsp_full check
+    // refuses a request offered in the cycle the core filled.
     for (genvar c = 0; c < NUM_CORES; c++) begin : g_cand
-      assign cand[c] = (slot_any[c][b] || bypass_offer[c][b]) && !rsp_full[c] &&
-          !trk_alloc.given_back[c];
+      assign cand[c] = (slot_any[c][b] || bypass_offer[c][b]) && !rsp_full_q[c] && !given_back_q[c];
       assign slot_taken[c][b] = gnt[c] && slot_any[c][b] && bank_req_ready[b];
       assign bypass_taken[c][b] = gnt[c] && !slot_any[c][b] && bank_req_ready[b];
     end
 
     assign taken = gnt_valid && bank_req_ready[b];
     assign bank_req_valid[b] = gnt_valid;
+    assign bank_from_port[b] = gnt_valid && !slot_any[gnt_idx][b];
     assign bank_req[b] = slot_any[gnt_idx][b] ? slot_req[gnt_idx][b] : port_req_q[gnt_idx];
+
+    // a request the bank took from a port register that fails its check is cancelled
+    assign bank_cancel[b] = taken && bank_from_port[b] && !port_good[gnt_idx];
 
     bd_rr_arb #(
         .N(NUM_CORES),
@@ -282,6 +329,23 @@ module bd_core_ingress
         .gnt_idx(gnt_idx),
         .gnt_valid(gnt_valid)
     );
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bank_cancel_q <= '0;
+      rsp_full_q <= '0;
+      given_back_q <= '0;
+    end else begin
+      bank_cancel_q <= bank_cancel;
+      rsp_full_q <= rsp_full;
+      given_back_q <= trk_alloc.given_back;
+    end
+  end
+
+  // GrantAcks handed to the tracker
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_ack
+    assign ack_given[c] = trk_valid[c] && trk_ready[c] && (srsp_head[c].op == SRSP_GRANTACK);
   end
 
   // snoop responses and write-backs, in arrival order per core

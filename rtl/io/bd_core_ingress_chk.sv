@@ -6,6 +6,8 @@ module bd_core_ingress_chk
     input logic [NUM_BANKS-1:0] bank_req_valid,
     input logic [NUM_BANKS-1:0] bank_req_ready,
     input core_req_t [NUM_BANKS-1:0] bank_req,
+    input logic [NUM_BANKS-1:0] bank_from_port,
+    input logic [NUM_BANKS-1:0] bank_cancel_q,
     input logic [NUM_BANKS-1:0] bank_wb_valid,
     input logic [NUM_BANKS-1:0] bank_wb_ready,
     input pass_t [NUM_BANKS-1:0] bank_wb_pass,
@@ -18,6 +20,8 @@ module bd_core_ingress_chk
     input srsp_line_t [NUM_CORES-1:0] srsp_head,
     input logic [NUM_CORES-1:0] wb_wait_q,
     input logic [NUM_CORES-1:0] port_leave,
+    input logic [NUM_CORES-1:0] port_good,
+    input logic [NUM_CORES-1:0] port_drop,
     input logic [NUM_CORES-1:0] port_valid_q,
     input core_req_t [NUM_CORES-1:0] port_req,
     input logic [NUM_CORES-1:0] core_req_ready,
@@ -25,22 +29,65 @@ module bd_core_ingress_chk
     input logic [NUM_CORES-1:0][(1<<TXN_ID_W)-1:0] slot_valid_q
 );
 
+  // the bank picks see rsp_full and given_back a cycle late
+  logic past_valid_q;
+  core_vec_t rsp_full_q;
+  core_vec_t given_back_q;
+
+  always_ff @(posedge clk) begin
+    past_valid_q <= rst_n;
+    rsp_full_q   <= rsp_full;
+    given_back_q <= given_back;
+  end
+
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
-    // a waiting core keeps its turn at the bank unless its response buffer fills or the
-    // tracker gives back one of its replays
+    // A waiting core keeps its turn at the bank unless its response buffer filled or
+    // the tracker gave back one of its replays, or unless its offer came from the
+    // port register and failed the check there.
     a_req_turn :
     assert property (@(posedge clk) disable iff (!rst_n)
         (bank_req_valid[b] && !bank_req_ready[b]) |=> (bank_req_valid[b] &&
         bank_req[b].core == $past(
         bank_req[b].core
-    )) || rsp_full[$past(
+    )) || rsp_full_q[$past(
         bank_req[b].core
-    )] || given_back[$past(
+    )] || given_back_q[$past(
         bank_req[b].core
-    )]);
+    )] || $past(
+        bank_from_port[b] && !port_good[bank_req[b].core]
+    ));
     a_req_not_full :
     assert property (@(posedge clk) disable iff (!rst_n)
-        bank_req_valid[b] |-> !rsp_full[bank_req[b].core] && !given_back[bank_req[b].core]);
+        (bank_req_valid[b] && past_valid_q) |->
+        !rsp_full_q[bank_req[b].core] && !given_back_q[bank_req[b].core]);
+    // cancel exactly the requests taken from a port register whose check failed
+    a_cancel_cause :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (bank_cancel_q[b] && past_valid_q) |-> $past(
+        bank_req_valid[b] && bank_req_ready[b] && bank_from_port[b] && !port_good[bank_req[b].core]
+    ));
+    a_cancel_sent :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (bank_req_valid[b] && bank_req_ready[b] && bank_from_port[b] &&
+         !port_good[bank_req[b].core]) |=> bank_cancel_q[b]);
+    // a cancelled request claimed no tracker entry and stays in its port register
+    // unless it was refused there
+    a_cancel_no_claim :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (bank_cancel_q[b] && past_valid_q) |-> !$past(
+        port_leave[bank_req[b].core]
+    ));
+    a_cancel_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (bank_cancel_q[b] && past_valid_q) |-> $past(
+        port_drop[bank_req[b].core]
+    ) || (port_valid_q[$past(
+        bank_req[b].core
+    )] && port_req[$past(
+        bank_req[b].core
+    )] == $past(
+        bank_req[b]
+    )));
     a_req_bank :
     assert property (@(posedge clk) disable iff (!rst_n) bank_req_valid[b] |-> (addr_bank(
         bank_req[b].addr
@@ -120,6 +167,8 @@ bind bd_core_ingress bd_core_ingress_chk u_core_ingress_chk (
     .bank_req_valid(bank_req_valid),
     .bank_req_ready(bank_req_ready),
     .bank_req(bank_req),
+    .bank_from_port(bank_from_port),
+    .bank_cancel_q(bank_cancel_q),
     .bank_wb_valid(bank_wb_valid),
     .bank_wb_ready(bank_wb_ready),
     .bank_wb_pass(bank_wb_pass),
@@ -132,6 +181,8 @@ bind bd_core_ingress bd_core_ingress_chk u_core_ingress_chk (
     .srsp_head(srsp_head),
     .wb_wait_q(wb_wait_q),
     .port_leave(port_leave),
+    .port_good(port_good),
+    .port_drop(port_drop),
     .port_valid_q(port_valid_q),
     .port_req(port_req_q),
     .core_req_ready(core_req_ready),

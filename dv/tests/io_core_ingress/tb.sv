@@ -19,6 +19,8 @@ module tb;
     line_t data;
     logic [1:0] poison;
     beat_fault_e fault;
+    // a GrantAck whose ID the core already gave to its next request
+    logic early;
   } srsp_msg_t;
 
   typedef struct {
@@ -104,6 +106,7 @@ module tb;
   logic [NUM_BANKS-1:0] bank_valid;
   logic [NUM_BANKS-1:0] bank_ready;
   logic [NUM_BANKS-1:0] bank_take;
+  logic [NUM_BANKS-1:0] bank_cancel;
   core_req_t bank_req[NUM_BANKS];
   logic [NUM_BANKS-1:0] wb_valid;
   logic [NUM_BANKS-1:0] wb_ready;
@@ -124,6 +127,7 @@ module tb;
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     assign bank_valid[b] = req_out[b].valid;
     assign bank_req[b] = req_out[b].req;
+    assign bank_cancel[b] = req_out[b].cancel;
     // like a bank, refuse a request whose core has no free response line
     assign bank_take[b] = bank_ready[b] && !rsp_full[bank_req[b].core];
     assign req_out[b].ready = bank_take[b];
@@ -151,6 +155,8 @@ module tb;
   logic [NUM_TRK-1:0] model_rel;
   line_addr_t [NUM_TRK-1:0] model_rel_addr;
   core_vec_t model_given_back;
+  core_vec_t rsp_full_past;
+  core_vec_t given_back_past;
   assign trk_alloc.given_back = model_given_back;
   assign trk_alloc.busy = model_busy;
   assign trk_alloc.await_ack = model_await;
@@ -166,6 +172,27 @@ module tb;
   core_req_t bank_q[NUM_CORES][NUM_BANKS][$];
   logic [NUM_TRK-1:0] model_pinned;
   int grant_due[NUM_TRK];
+  line_addr_t entry_line[NUM_TRK];
+  int ack_hold[NUM_TRK];
+  int free_due[NUM_TRK];
+  int rel_due[NUM_TRK];
+  line_addr_t last_line[NUM_CORES][8];
+  logic [NUM_CORES-1:0][7:0] last_line_valid;
+  logic [NUM_BANKS-1:0] pend_valid;
+  logic [NUM_BANKS-1:0] pend_unclaimed;
+  core_req_t pend_req[NUM_BANKS];
+  core_req_t cancelled[$];
+  core_req_t refused_q[NUM_CORES][$];
+  logic [NUM_BANKS-1:0] pend_refused;
+  int claim_now[NUM_CORES];
+  int ack_now[NUM_CORES];
+  int take_now[NUM_BANKS];
+  core_req_t take_req[NUM_BANKS];
+  int cancel_now[NUM_BANKS];
+  int cancels;
+  int reissued;
+  int held_acks;
+  int rel_ended;
   logic [NUM_CORES-1:0][(1<<TXN_ID_W)-1:0] core_id_out;
   srsp_msg_t send_q[NUM_CORES][$];
   int send_beat[NUM_CORES];
@@ -193,6 +220,11 @@ module tb;
   int mode;
   logic traffic_on;
   logic req_traffic_on;
+
+  always @(posedge clk) begin
+    rsp_full_past   <= rst_n ? rsp_full : '0;
+    given_back_past <= rst_n ? model_given_back : '0;
+  end
 
   function automatic line_addr_t addr_in_bank(input int bank);
     line_addr_t a;
@@ -225,6 +257,7 @@ module tb;
     m.data = random_line();
     m.poison = ($urandom_range(0, 5) == 0) ? 2'($urandom()) : 2'b00;
     m.fault = BEAT_OK;
+    m.early = 1'b0;
     return m;
   endfunction
 
@@ -252,6 +285,31 @@ module tb;
     delivered_srsp++;
   endtask
 
+  function automatic srsp_msg_t grant_ack(input txn_id_t id, input line_addr_t line,
+                                          input logic early);
+    srsp_msg_t m;
+    m.op = SRSP_GRANTACK;
+    m.id = id;
+    m.tag = snp_tag_t'($urandom());
+    m.addr = line;
+    m.data = '0;
+    m.poison = '0;
+    m.fault = BEAT_OK;
+    m.early = early;
+    return m;
+  endfunction
+
+  // the tracker takes a GrantAck: the entry frees, and its release record holds the
+  // line for a few cycles
+  function automatic void free_entry(input trk_idx_t t);
+    model_busy[t] = 1'b0;
+    model_await[t] = 1'b0;
+    model_rel[t] = 1'b1;
+    model_rel_addr[t] = entry_line[t];
+    rel_due[t] = now + $urandom_range(1, 8);
+    free_due[t] = -1;
+  endfunction
+
   task automatic sample ();
     // requests into port registers
     for (int c = 0; c < NUM_CORES; c++) begin
@@ -269,6 +327,7 @@ module tb;
           err_expect.push_back('{SYN_REQ_OPCODE, c, r.addr});
         end else if (model_pinned[{r.core, r.id}]) begin
           err_expect.push_back('{SYN_REQ_ID_BUSY, c, r.addr});
+          refused_q[c].push_back(r);
         end else begin
           if (model_busy[{r.core, r.id}]) held_reqs++;
           alloc_q[c].push_back(r);
@@ -287,6 +346,7 @@ module tb;
         if (trk_alloc.req[c] !== exp)
           fail($sformatf("core %0d claim %p, expected %p", c, trk_alloc.req[c], exp));
         t = {exp.core, exp.id};
+        claim_now[c] = now;
         if (model_busy[t]) fail($sformatf("core %0d claimed busy entry %0d", c, t));
         if (model_rel[t] && model_rel_addr[t] == exp.addr)
           fail($sformatf("core %0d claimed entry %0d for the line its release record holds", c, t));
@@ -294,33 +354,73 @@ module tb;
       end
     end
 
-    // bank request ports: a core's requests for one bank may go in any order
+    // The take of the cycle before stands, or is cancelled exactly when it had
+    // claimed no tracker entry by its own cycle.
     for (int b = 0; b < NUM_BANKS; b++) begin
-      if (bank_valid[b] && rsp_full[bank_req[b].core])
-        fail($sformatf("bank %0d offered a request of core %0d, whose buffer is full", b,
+      logic expect_cancel;
+      expect_cancel = pend_valid[b] && pend_unclaimed[b];
+      if (bank_cancel[b] !== expect_cancel)
+        fail($sformatf("bank %0d: cancel %b, expected %b after taking %p", b, bank_cancel[b],
+                       expect_cancel, pend_req[b]));
+      if (bank_cancel[b]) cancel_now[b] = now;
+      if (pend_valid[b]) begin
+        core_req_t got;
+        int c;
+        got = pend_req[b];
+        c   = int'(got.core);
+        if (expect_cancel) begin
+          if (!pend_refused[b]) bank_q[c][b].push_back(got);
+          if (!pend_refused[b]) cancelled.push_back(got);
+          cancels++;
+        end else begin
+          int hit;
+          hit = -1;
+          foreach (cancelled[i]) if (hit < 0 && cancelled[i] === got) hit = i;
+          if (hit >= 0) begin
+            cancelled.delete(hit);
+            reissued++;
+          end
+          req_seen_bank[c]++;
+          delivered_req++;
+          if (!model_pinned[{got.core, got.id}]) begin
+            grant_due[{got.core, got.id}]  = now + $urandom_range(2, 20);
+            entry_line[{got.core, got.id}] = got.addr;
+          end
+        end
+      end
+      pend_valid[b] = 1'b0;
+    end
+
+    // bank request ports: a core's requests for one bank may go in any order, and
+    // the picks see rsp_full and given_back of the cycle before
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (bank_valid[b] && rsp_full_past[bank_req[b].core])
+        fail($sformatf("bank %0d offered a request of core %0d, whose buffer was full", b,
                        bank_req[b].core));
-      if (bank_valid[b] && model_given_back[bank_req[b].core])
+      if (bank_valid[b] && given_back_past[bank_req[b].core])
         fail($sformatf("bank %0d offered a request of core %0d, whose replay was given back", b,
                        bank_req[b].core));
       if (bank_valid[b] && bank_take[b]) begin
         core_req_t got;
-        core_req_t exp;
         int c;
         int hit;
         got = bank_req[b];
         c   = int'(got.core);
         hit = -1;
         foreach (bank_q[c][b][i]) if (hit < 0 && bank_q[c][b][i] === got) hit = i;
-        if (hit < 0) fail($sformatf("bank %0d: got %p, which core %0d did not send", b, got, c));
-        else bank_q[c][b].delete(hit);
-        exp = got;
+        pend_refused[b] = 1'b0;
+        // a request that its port will refuse may be taken, and must then be cancelled
+        if (hit < 0) foreach (refused_q[c][i]) if (refused_q[c][i] === got) pend_refused[b] = 1'b1;
+        if (hit >= 0) bank_q[c][b].delete(hit);
+        else if (!pend_refused[b])
+          fail($sformatf("bank %0d: got %p, which core %0d did not send", b, got, c));
+        pend_valid[b] = 1'b1;
+        pend_req[b] = got;
+        pend_unclaimed[b] = pend_refused[b];
         for (int i = 0; i < alloc_q[c].size(); i++)
-        if (alloc_q[c][i] == exp)
-          fail($sformatf("bank got a request before its claim: %p (claims %0d, now %0d)", exp, alloc_q[c].size(), now));
-        req_seen_bank[c]++;
-        delivered_req++;
-        if (!model_pinned[{got.core, got.id}])
-          grant_due[{got.core, got.id}] = now + $urandom_range(2, 20);
+        if (alloc_q[c][i] === got) pend_unclaimed[b] = 1'b1;
+        take_now[b] = now;
+        take_req[b] = got;
       end
     end
 
@@ -339,7 +439,7 @@ module tb;
           void'(send_q[c].pop_front());
         end else if (!two || send_beat[c] == 1) begin
           if (wb_pending[c]) waited_behind_wb++;
-          if (m.op == SRSP_GRANTACK) core_id_out[c][m.id] = 1'b0;
+          if (m.op == SRSP_GRANTACK && !m.early) core_id_out[c][m.id] = 1'b0;
           expect_out[c].push_back(m);
           void'(send_q[c].pop_front());
           send_beat[c] = 0;
@@ -402,6 +502,7 @@ module tb;
           trk_idx_t t;
           t = {core_t'(c), l.id};
           if (!model_await[t]) fail($sformatf("GrantAck for entry %0d that is not granted", t));
+          ack_now[c] = now;
           acked_list.push_back(t);
         end
       end
@@ -430,17 +531,43 @@ module tb;
         end
         if (hit < 0) fail($sformatf("unexpected error record %p", err.rec));
         err_expect.delete(hit);
+        for (int i = 0; i < refused_q[err.rec.core].size(); i++) begin
+          if (refused_q[err.rec.core][i].addr == err.rec.addr) begin
+            refused_q[err.rec.core].delete(i);
+            break;
+          end
+        end
       end
     end
   endtask
 
   task automatic drive();
     wb_slot_q = rst_n ? wb_slot_next : '0;
-    // tracker model: the entry state changes are seen from the cycle after
+    // Tracker model: the entry state changes are seen from the cycle after. The
+    // tracker may keep a GrantAck for a few cycles, as it does while the entry's
+    // last release is handed on, and the entry is busy until it takes it.
     foreach (claimed_list[i]) model_busy[claimed_list[i]] = 1'b1;
+    for (int t = 0; t < NUM_TRK; t++) begin
+      if (rel_due[t] >= 0 && now >= rel_due[t]) begin
+        model_rel[t] = 1'b0;
+        rel_due[t] = -1;
+      end
+    end
     foreach (acked_list[i]) begin
-      model_busy[acked_list[i]]  = 1'b0;
-      model_await[acked_list[i]] = 1'b0;
+      trk_idx_t t;
+      t = acked_list[i];
+      if (ack_hold[t] > 0) begin
+        free_due[t] = now + ack_hold[t];
+      end else if (traffic_on && mode >= 2 && $urandom_range(0, 3) == 0) begin
+        free_due[t] = now + $urandom_range(1, 4);
+      end else begin
+        free_entry(t);
+      end
+      if (free_due[t] >= 0) held_acks++;
+      ack_hold[t] = 0;
+    end
+    for (int t = 0; t < NUM_TRK; t++) begin
+      if (free_due[t] >= 0 && now >= free_due[t]) free_entry(trk_idx_t'(t));
     end
     claimed_list.delete();
     acked_list.delete();
@@ -448,17 +575,13 @@ module tb;
     // tracker model: grant some time after the bank took the request
     for (int t = 0; t < NUM_TRK; t++) begin
       if (grant_due[t] >= 0 && now >= grant_due[t]) begin
-        srsp_msg_t ack;
+        logic early;
         grant_due[t] = -1;
         model_await[t] = 1'b1;
-        ack.op = SRSP_GRANTACK;
-        ack.id = txn_id_t'(t % 8);
-        ack.tag = snp_tag_t'($urandom());
-        ack.addr = 40'({$urandom(), $urandom()});
-        ack.data = '0;
-        ack.poison = '0;
-        ack.fault = BEAT_OK;
-        send_q[t/8].push_back(ack);
+        // the core may send its next request on the ID ahead of the GrantAck
+        early = traffic_on && ($urandom_range(0, 1) == 0);
+        if (early) core_id_out[t/8][t%8] = 1'b0;
+        send_q[t/8].push_back(grant_ack(txn_id_t'(t % 8), entry_line[t], early));
       end
     end
 
@@ -504,9 +627,17 @@ module tb;
         id   = first_idle_id(c);
         bank = (mode == 1) ? 0 : $urandom_range(0, NUM_BANKS - 1);
         if (id >= 0) begin
+          line_addr_t line;
+          line = addr_in_bank(bank);
+          // now and then the ID's last line, which its release record may still hold
+          if (last_line_valid[c][id] && $urandom_range(0, 3) == 0 &&
+              (mode != 1 || addr_bank(last_line[c][id]) == 0))
+            line = last_line[c][id];
+          last_line[c][id] = line;
+          last_line_valid[c][id] = 1'b1;
           core_req_valid[c] = 1'b1;
           core_req_id[c] = TXN_ID_W'(id);
-          core_req_addr[c] = {addr_in_bank(bank), 6'($urandom())};
+          core_req_addr[c] = {line, 6'($urandom())};
           if ($urandom_range(0, 40) == 0) begin
             core_req_op[c] = 2'd3;
           end else begin
@@ -604,9 +735,29 @@ module tb;
     wb_pending  = '0;
     evt_q.delete();
     err_expect.delete();
-    for (int t = 0; t < NUM_TRK; t++) grant_due[t] = -1;
+    for (int t = 0; t < NUM_TRK; t++) begin
+      grant_due[t] = -1;
+      entry_line[t] = '0;
+      ack_hold[t] = 0;
+      free_due[t] = -1;
+      rel_due[t] = -1;
+    end
+    last_line_valid = '0;
+    pend_valid = '0;
+    pend_unclaimed = '0;
+    pend_refused = '0;
+    cancelled.delete();
+    for (int c = 0; c < NUM_CORES; c++) begin
+      claim_now[c] = -1;
+      ack_now[c] = -1;
+    end
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      take_now[b] = -1;
+      cancel_now[b] = -1;
+    end
     for (int c = 0; c < NUM_CORES; c++) begin
       alloc_q[c].delete();
+      refused_q[c].delete();
       send_q[c].delete();
       expect_out[c].delete();
       send_beat[c] = 0;
@@ -731,6 +882,11 @@ module tb;
     if (!trk_alloc.valid[4]) fail("held request not taken once the release record cleared");
     finish_cycle();
     repeat (4) cycle();
+    // the verdict of the cycle before still saw the record, so the request went through its slot
+    if (take_now[1] != claim_now[4] + 1)
+      fail($sformatf("request claimed at %0d reached its bank at %0d once its release record ended",
+                     claim_now[4], take_now[1]));
+    rel_ended++;
     held_reqs++;
 
     // the record of another line does not hold the request
@@ -753,13 +909,128 @@ module tb;
     model_rel[t] = 1'b0;
   endtask
 
+  // an entry whose request was granted its line and awaits the GrantAck
+  function automatic void granted(input trk_idx_t t, input line_addr_t line);
+    model_busy[t] = 1'b1;
+    model_await[t] = 1'b1;
+    entry_line[t] = line;
+  endfunction
+
+  // until the entry's request is granted, acknowledged and freed
+  task automatic wait_idle(input trk_idx_t t);
+    int waited;
+    waited = 0;
+    while ((grant_due[t] >= 0 || model_busy[t] || model_await[t] || free_due[t] >= 0 ||
+            send_q[t/8].size() != 0) && waited < 60) begin
+      cycle();
+      waited++;
+    end
+    if (model_busy[t]) fail($sformatf("entry %0d not freed", t));
+  endtask
+
+  // A request held for its GrantAck reaches its bank from the port in the cycle after
+  // the GrantAck is handed to the tracker. If the tracker keeps the GrantAck (hold
+  // cycles), that offer is cancelled and the request goes through its slot once the
+  // entry frees. A request for the GrantAck's own line is not offered from the port,
+  // as the release record holds that line, and goes through its slot once the record ends.
+  task automatic ack_verdict_check(input int hold, input bit same_line);
+    trk_idx_t t;
+    core_req_t r;
+    int start;
+    int handed;
+    int freed;
+    int cancels_before;
+    t = {3'd1, 3'd3};
+    granted(t, addr_in_bank(same_line ? 2 : 0));
+    ack_hold[t] = hold;
+    send_line(1, 3, same_line ? entry_line[t] : addr_in_bank(2), 4);
+    r = alloc_q[1][$];
+    repeat (5) cycle();
+    if (alloc_q[1].size() != 1) fail("request claimed while its entry awaits GrantAck");
+    send_q[1].push_back(grant_ack(3'd3, entry_line[t], 1'b1));
+    cancels_before = cancels;
+    start = now;
+    while (ack_now[1] < start && now < start + 20) cycle();
+    if (ack_now[1] < start) fail("GrantAck not handed to the tracker");
+    handed = ack_now[1];
+    freed = same_line ? rel_due[t] : handed + 1 + hold;
+    cycle();
+    if (same_line) begin
+      if (take_now[2] == handed + 1) fail("request for the GrantAck's line offered from the port");
+    end else if (take_now[2] != handed + 1 || take_req[2] !== r) begin
+      fail($sformatf("request not offered from the port in the cycle after its GrantAck (%0d, %0d)",
+                     handed, take_now[2]));
+    end
+    repeat (hold + 10) cycle();
+    if (claim_now[1] != freed)
+      fail($sformatf("request claimed at %0d, its entry freed at %0d", claim_now[1], freed));
+    if (hold > 0 && cancel_now[2] != handed + 2)
+      fail("bank take not cancelled while the tracker held the GrantAck");
+    if (cancels != cancels_before + (hold > 0))
+      fail($sformatf("%0d cancels after the GrantAck", cancels - cancels_before));
+    if (freed != handed + 1 && take_now[2] != claim_now[1] + 1)
+      fail("request not sent through its slot");
+    if (bank_q[1][2].size() != 0 || cancelled.size() != 0) fail("request not issued");
+    wait_idle(t);
+  endtask
+
+  // A request taken at the port in the cycle its ID's GrantAck goes to the tracker
+  // reaches its bank from the port in the next cycle, unless it asks for the
+  // GrantAck's line. That one waits for the release record and then takes its slot.
+  task automatic ack_same_cycle_check(input bit same_line);
+    trk_idx_t t;
+    core_req_t r;
+    srsp_msg_t ack;
+    int handed;
+    int freed;
+    int cancels_before;
+    t = {3'd5, 3'd6};
+    granted(t, addr_in_bank(same_line ? 0 : 3));
+    cancels_before = cancels;
+    core_id_out[5][6] = 1'b1;
+    cycle();
+    ack = grant_ack(3'd6, entry_line[t], 1'b1);
+    send_q[5].push_back(ack);
+    core_srsp_valid[5] = 1'b1;
+    core_srsp_op[5] = 2'(SRSP_GRANTACK);
+    core_srsp_id[5] = 3'd6;
+    core_srsp_tag[5] = '0;
+    core_srsp_addr[5] = {ack.addr, 6'd0};
+    core_srsp_beat[5] = 1'b0;
+    core_srsp_data[5] = '0;
+    core_srsp_poison[5] = 1'b0;
+    core_req_valid[5] = 1'b1;
+    core_req_op[5] = 2'(REQ_RDX);
+    core_req_id[5] = 3'd6;
+    core_req_addr[5] = {same_line ? entry_line[t] : addr_in_bank(0), 6'd0};
+    r.core = 3'd5;
+    r.id = 3'd6;
+    r.op = REQ_RDX;
+    r.addr = core_req_addr[5][PA_W-1:6];
+    @(negedge clk);
+    if (!core_req_ready[5] || !core_srsp_ready[5] || !trk_valid[5])
+      fail("request and GrantAck not taken in one cycle");
+    finish_cycle();
+    handed = ack_now[5];
+    freed = same_line ? rel_due[t] : handed + 1;
+    if (!req_took[5] || handed != now - 1) fail("GrantAck not handed in the request's cycle");
+    repeat (10) cycle();
+    if (claim_now[5] != freed)
+      fail($sformatf("request claimed at %0d, its entry freed at %0d", claim_now[5], freed));
+    if (take_now[0] != freed + (same_line ? 1 : 0) || take_req[0] !== r)
+      fail($sformatf("request claimed at %0d reached its bank at %0d", claim_now[5], take_now[0]));
+    if (cancels != cancels_before) fail("request cancelled after its GrantAck was taken");
+    if (bank_q[5][0].size() != 0) fail("request not issued");
+    wait_idle(t);
+  endtask
+
   // one request through the port, with the cycles spent waiting for it
-  task automatic send_one(input int c, input int id, input int bank, input int limit);
+  task automatic send_line(input int c, input int id, input line_addr_t line, input int limit);
     int waited;
     core_req_valid[c] = 1'b1;
     core_req_op[c] = 2'(REQ_RDS);
     core_req_id[c] = TXN_ID_W'(id);
-    core_req_addr[c] = {addr_in_bank(bank), 6'd0};
+    core_req_addr[c] = {line, 6'd0};
     core_id_out[c][id] = 1'b1;
     waited = 0;
     do begin
@@ -768,6 +1039,10 @@ module tb;
     end while (!req_took[c] && waited < limit);
     if (!req_took[c]) fail($sformatf("core %0d: port not ready for ID %0d in %0d cycles", c, id, limit));
     core_req_valid[c] = 1'b0;
+  endtask
+
+  task automatic send_one(input int c, input int id, input int bank, input int limit);
+    send_line(c, id, addr_in_bank(bank), limit);
   endtask
 
   // A core with a full response buffer does not hold the bank for the others, and
@@ -814,6 +1089,7 @@ module tb;
     m.data = random_line();
     m.poison = '0;
     m.fault = BEAT_OK;
+    m.early = 1'b0;
     send_q[3].push_back(m);
     repeat (8) cycle();
     m.addr = addr_in_bank(2);
@@ -861,7 +1137,9 @@ module tb;
   // the same ID sent twice back to back: the second is refused as busy
   task automatic duplicate_check();
     trk_idx_t t;
+    int cancels_before;
     t = {3'd2, 3'd7};
+    cancels_before = cancels;
     core_req_valid[2] = 1'b1;
     core_req_op[2] = 2'(REQ_RDX);
     core_req_id[2] = 3'd7;
@@ -880,6 +1158,9 @@ module tb;
     repeat (10) cycle();
     if (err_expect.size() != 0 || alloc_q[2].size() != 0)
       fail("back-to-back duplicate not refused");
+    // the entry claimed in the duplicate's own cycle is not yet shown busy, and the
+    // duplicate is not offered all the same
+    if (cancels != cancels_before) fail("back-to-back duplicate offered to a bank");
     model_pinned[t] = 1'b0;
     model_busy[t] = 1'b0;
     core_id_out[2][7] = 1'b0;
@@ -927,6 +1208,11 @@ module tb;
     id_checks();
     duplicate_check();
     release_record_check();
+    ack_verdict_check(0, 1'b0);
+    ack_verdict_check(3, 1'b0);
+    ack_verdict_check(0, 1'b1);
+    ack_same_cycle_check(1'b0);
+    ack_same_cycle_check(1'b1);
     left_out_check(1'b0, 1);
     left_out_check(1'b1, 2);
     wb_full_core_check();
@@ -966,18 +1252,23 @@ module tb;
       if (expect_out[c].size() != 0 || send_q[c].size() != 0)
         fail($sformatf("core %0d: snoop responses stuck (%0d, %0d)", c, expect_out[c].size(), send_q[c].size()));
       if (alloc_q[c].size() != 0) fail($sformatf("core %0d: requests never claimed", c));
+      if (pend_valid != '0) fail("bank take not settled");
       for (int b = 0; b < NUM_BANKS; b++)
       if (bank_q[c][b].size() != 0) fail($sformatf("core %0d bank %0d: requests stuck", c, b));
       if (srsp_err_seen[c] != srsp_err_expect[c])
         fail($sformatf("core %0d: %0d beat errors logged, %0d expected", c, srsp_err_seen[c], srsp_err_expect[c]));
     end
     if (err_expect.size() != 0) fail($sformatf("%0d request errors never logged", err_expect.size()));
+    if (cancelled.size() != 0) fail($sformatf("%0d cancelled requests never issued", cancelled.size()));
     if (waited_behind_wb == 0 || held_reqs < 2 || decoys == 0 || full_left_out == 0 ||
-        given_back_left_out == 0 || wb_full_passed == 0 || past_busy_bank == 0)
-      fail($sformatf("corner not reached: behind wb %0d held %0d", waited_behind_wb, held_reqs));
+        given_back_left_out == 0 || wb_full_passed == 0 || past_busy_bank == 0 || cancels < 2 ||
+        held_acks < 2 || rel_ended == 0)
+      fail($sformatf("corner not reached: behind wb %0d held %0d cancels %0d held GrantAcks %0d",
+                     waited_behind_wb, held_reqs, cancels, held_acks));
     finish("io_core_ingress", $sformatf(
-           "%0d requests, %0d snoop responses, %0d errors, %0d held, %0d behind a write-back",
-           delivered_req, delivered_srsp, errors_logged, held_reqs, waited_behind_wb));
+           "%0d requests, %0d snoop responses, %0d errors, %0d held, %0d behind a write-back, %0d cancelled and %0d issued again, %0d GrantAcks kept",
+           delivered_req, delivered_srsp, errors_logged, held_reqs, waited_behind_wb, cancels,
+           reissued, held_acks));
   end
 
 endmodule

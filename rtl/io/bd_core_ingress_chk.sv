@@ -34,10 +34,27 @@ module bd_core_ingress_chk
   core_vec_t rsp_full_q;
   core_vec_t given_back_q;
 
+  // offers and takes of the cycle before
+  logic [NUM_BANKS-1:0] port_fail_q;
+  logic [NUM_BANKS-1:0] take_fail_q;
+  logic [NUM_BANKS-1:0] take_claim_q;
+  logic [NUM_BANKS-1:0] take_drop_q;
+  core_t [NUM_BANKS-1:0] take_core_q;
+  core_req_t [NUM_BANKS-1:0] take_req_q;
+
   always_ff @(posedge clk) begin
     past_valid_q <= rst_n;
     rsp_full_q   <= rsp_full;
     given_back_q <= given_back;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      port_fail_q[b] <= bank_from_port[b] && !port_good[bank_req[b].core];
+      take_fail_q[b]  <= bank_req_valid[b] && bank_req_ready[b] && bank_from_port[b] &&
+          !port_good[bank_req[b].core];
+      take_claim_q[b] <= port_leave[bank_req[b].core];
+      take_drop_q[b] <= port_drop[bank_req[b].core];
+      take_core_q[b] <= bank_req[b].core;
+      take_req_q[b] <= bank_req[b];
+    end
   end
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
@@ -53,41 +70,24 @@ module bd_core_ingress_chk
         bank_req[b].core
     )] || given_back_q[$past(
         bank_req[b].core
-    )] || $past(
-        bank_from_port[b] && !port_good[bank_req[b].core]
-    ));
+    )] || port_fail_q[b]);
     a_req_not_full :
     assert property (@(posedge clk) disable iff (!rst_n)
         (bank_req_valid[b] && past_valid_q) |->
         !rsp_full_q[bank_req[b].core] && !given_back_q[bank_req[b].core]);
     // cancel exactly the requests taken from a port register whose check failed
-    a_cancel_cause :
+    a_cancel_exact :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (bank_cancel_q[b] && past_valid_q) |-> $past(
-        bank_req_valid[b] && bank_req_ready[b] && bank_from_port[b] && !port_good[bank_req[b].core]
-    ));
-    a_cancel_sent :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        (bank_req_valid[b] && bank_req_ready[b] && bank_from_port[b] &&
-         !port_good[bank_req[b].core]) |=> bank_cancel_q[b]);
+        past_valid_q |-> bank_cancel_q[b] == take_fail_q[b]);
     // a cancelled request claimed no tracker entry and stays in its port register
     // unless it was refused there
     a_cancel_no_claim :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (bank_cancel_q[b] && past_valid_q) |-> !$past(
-        port_leave[bank_req[b].core]
-    ));
+        (bank_cancel_q[b] && past_valid_q) |-> !take_claim_q[b]);
     a_cancel_kept :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (bank_cancel_q[b] && past_valid_q) |-> $past(
-        port_drop[bank_req[b].core]
-    ) || (port_valid_q[$past(
-        bank_req[b].core
-    )] && port_req[$past(
-        bank_req[b].core
-    )] == $past(
-        bank_req[b]
-    )));
+        (bank_cancel_q[b] && past_valid_q) |-> take_drop_q[b] ||
+        (port_valid_q[take_core_q[b]] && port_req[take_core_q[b]] == take_req_q[b]));
     a_req_bank :
     assert property (@(posedge clk) disable iff (!rst_n) bank_req_valid[b] |-> (addr_bank(
         bank_req[b].addr

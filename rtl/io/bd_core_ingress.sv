@@ -52,6 +52,7 @@ module bd_core_ingress
   logic [NUM_BANKS-1:0] bank_wb_valid;
   logic [NUM_BANKS-1:0] bank_wb_ready;
   logic [NUM_BANKS-1:0] bank_wb_held;
+  logic [NUM_BANKS-1:0] bank_wb_held_q;
   pass_t [NUM_BANKS-1:0] bank_wb_pass;
   logic [NUM_BANKS-1:0] evt_valid;
   bank_evt_t [NUM_BANKS-1:0] evt_data;
@@ -334,10 +335,12 @@ module bd_core_ingress
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       bank_cancel_q <= '0;
+      bank_wb_held_q <= '0;
       rsp_full_q <= '0;
       given_back_q <= '0;
     end else begin
       bank_cancel_q <= bank_cancel;
+      bank_wb_held_q <= bank_wb_held;
       rsp_full_q <= rsp_full;
       given_back_q <= trk_alloc.given_back;
     end
@@ -404,9 +407,12 @@ module bd_core_ingress
 
     // A full core is passed over unless the bank may hold the slot it asked for
     // the write-back on offer. That write-back stays on offer by the hold of the
-    // pick, since a bank asks only for a core that is not full.
+    // pick, since a bank asks only for a core that is not full. Both conditions
+    // are taken a cycle old, which keeps the inputs off the pass to the bank: the
+    // cycle after the ask is covered by the core not being full when it was asked
+    // for, and every later cycle by the bank's hold of the cycle before.
     for (genvar c = 0; c < NUM_CORES; c++) begin : g_cand
-      assign cand[c] = wb_offer[c][b] && (!rsp_full[c] || bank_wb_held[b]);
+      assign cand[c] = wb_offer[c][b] && (!rsp_full_q[c] || bank_wb_held_q[b]);
       assign wb_taken[c][b] = gnt[c] && bank_wb_ready[b];
     end
 

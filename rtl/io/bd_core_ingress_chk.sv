@@ -33,6 +33,7 @@ module bd_core_ingress_chk
   logic past_valid_q;
   core_vec_t rsp_full_q;
   core_vec_t given_back_q;
+  logic [NUM_BANKS-1:0] wb_held_q;
 
   // offers and takes of the cycle before
   logic [NUM_BANKS-1:0] port_fail_q;
@@ -46,6 +47,7 @@ module bd_core_ingress_chk
     past_valid_q <= rst_n;
     rsp_full_q   <= rsp_full;
     given_back_q <= given_back;
+    wb_held_q    <= bank_wb_held;
     for (int b = 0; b < NUM_BANKS; b++) begin
       port_fail_q[b] <= bank_from_port[b] && !port_good[bank_req[b].core];
       take_fail_q[b]  <= bank_req_valid[b] && bank_req_ready[b] && bank_from_port[b] &&
@@ -97,9 +99,9 @@ module bd_core_ingress_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         (bank_wb_valid[b] && !bank_wb_ready[b]) |=> (bank_wb_valid[b] && $stable(
         bank_wb_pass[b]
-    )) || (rsp_full[$past(
+    )) || (rsp_full_q[$past(
         bank_wb_pass[b].trk[TRK_W-1-:CORE_W]
-    )] && !bank_wb_held[b]));
+    )] && !wb_held_q[b]));
     a_wb_held_stays :
     assert property (@(posedge clk) disable iff (!rst_n)
         bank_wb_held[b] |-> $past(bank_wb_valid[b]) && bank_wb_valid[b] && $stable(
@@ -107,7 +109,7 @@ module bd_core_ingress_chk
     ));
     a_wb_not_full :
     assert property (@(posedge clk) disable iff (!rst_n)
-        bank_wb_valid[b] |-> !rsp_full[bank_wb_pass[b].trk[TRK_W-1-:CORE_W]] || bank_wb_held[b]);
+        bank_wb_valid[b] |-> !rsp_full_q[bank_wb_pass[b].trk[TRK_W-1-:CORE_W]] || wb_held_q[b]);
     a_wb_pass :
     assert property (@(posedge clk) disable iff (!rst_n)
         bank_wb_valid[b] |-> (bank_wb_pass[b].kind == PASS_WB) && $onehot(

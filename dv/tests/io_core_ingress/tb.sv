@@ -114,6 +114,8 @@ module tb;
   logic [NUM_BANKS-1:0] wb_take;
   logic [NUM_BANKS-1:0] wb_slot_q;
   logic [NUM_BANKS-1:0] wb_slot_next;
+  logic [NUM_BANKS-1:0] slot_before;
+  core_vec_t full_before;
   core_t wb_slot_core[NUM_BANKS];
   logic [NUM_BANKS-1:0] evt_valid;
   bank_evt_t evt_data[NUM_BANKS];
@@ -449,17 +451,19 @@ module tb;
       end
     end
 
-    // write-back passes, and the slot a bank holds for the one on offer
+    // Write-back passes, and the slot a bank holds for the one on offer. The
+    // pick sees rsp_full and the bank's hold a cycle late.
     for (int b = 0; b < NUM_BANKS; b++) begin
       core_t offered;
       offered = wb_pass[b].trk[TRK_W-1-:CORE_W];
-      if (wb_valid[b] && rsp_full[offered] && !wb_slot_q[b])
+      if (wb_valid[b] && full_before[offered] && !slot_before[b])
         fail($sformatf("bank %0d offered a write-back of core %0d, whose buffer is full", b,
                        offered));
       if (wb_slot_q[b] && (!wb_valid[b] || offered != wb_slot_core[b]))
         fail($sformatf("bank %0d holds a slot for core %0d and was offered another write-back", b,
                        wb_slot_core[b]));
       wb_slot_next[b] = wb_slot_q[b];
+      slot_before[b] = wb_slot_q[b];
       if (wb_take[b]) wb_slot_next[b] = 1'b0;
       else if (wb_valid[b] && !rsp_full[offered] && $urandom_range(0, 2) == 0) begin
         wb_slot_next[b] = 1'b1;
@@ -539,6 +543,7 @@ module tb;
         end
       end
     end
+    full_before = rsp_full;
   endtask
 
   task automatic drive();
@@ -767,6 +772,8 @@ module tb;
     end
     evt_valid = '0;
     rsp_full = '0;
+    full_before = '0;
+    slot_before = '0;
     model_given_back = '0;
     wb_slot_q = '0;
     wb_slot_next = '0;

@@ -932,7 +932,10 @@ are assembled into a line and offered to the bank as ``PASS_WB``. Each bank
 picks round-robin among the cores whose queue head is a WbData for it, and
 passes over a core whose ``rsp_full`` is set unless the bank shows
 ``slot_held`` (it asked for the write-back's slot in the cycle before or holds
-that slot), because the slot was reserved for the core on offer. Only the
+that slot), because the slot was reserved for the core on offer. Both are
+taken a cycle old, so the write-back pass to the bank comes from ingress
+registers. In the cycle after the ask the core was not full when the bank
+asked, and later the bank's hold of the cycle before keeps the offer. Only the
 head of a core's queue is ever offered, so passing a core over never reorders
 its messages. A snoop
 response or GrantAck behind a WbData waits for that WbData's ``EVT_WB_DONE``.

@@ -744,8 +744,8 @@ Readers
 ~~~~~~~
 
 ``EVT_MERGE`` adds a reader to the current request's list while its merges
-are open. They close in the cycle after the owner's response is written or
-its fill pass is taken, whichever comes first, because the owner's response
+are open. They close in the cycle after the owner's response is written,
+which is the cycle in which its fill pass is offered, because the owner's response
 (DataE or DataS) and the sharers in the fill pass are fixed then. A merge that
 arrives after that is refused and the tracker replays the reader. When the
 fill is loaded the list becomes the previous request's serve list. The fill
@@ -790,8 +790,8 @@ registered and refer to the current request of the entry.
        (owner or reader)
      - the cycle after an ``EVT_MISS`` or ``EVT_MERGE`` for t
    * - ``rac_merge_closed[r]``
-     - the cycle after r's owner response is written or its fill pass is
-       taken
+     - the cycle after r's owner response is written (and its fill pass
+       offered)
      - the cycle after the next ``EVT_MISS`` for r
 
 A new request of r is therefore remote from its ``EVT_MISS`` until its own

@@ -74,7 +74,7 @@ module bd_rac_formal
   localparam line_addr_t LINES = 8;
 
   logic started_q = 1'b0;
-  logic [$bits(cluster_t)+$bits(epoch_t)+8+RAC_W-1:0] cfg_q;
+  logic [$bits(cluster_t)+$bits(epoch_t)+RAC_W-1:0] cfg_q;
   logic dat_valid_q;
   fab_hdr_t dat_hdr_q;
 
@@ -109,7 +109,7 @@ module bd_rac_formal
 
   always_ff @(posedge clk) begin
     started_q <= 1'b1;
-    cfg_q <= {cluster_id, epoch, backoff_base, watch};
+    cfg_q <= {cluster_id, epoch, watch};
     if (!rst_n) dat_valid_q <= 1'b0;
     else dat_valid_q <= dat_port_valid;
     dat_hdr_q <= dat_port_hdr;
@@ -151,10 +151,11 @@ module bd_rac_formal
   end
 
   // The tracker issues a miss only for an idle entry whose line no other
-  // entry holds, and settings other than ESC_THRESHOLD change only in reset.
+  // entry holds. BACKOFF_BASE and ESC_THRESHOLD may be written at any time,
+  // and the other settings change only in reset.
   always_comb begin
     if (!started_q) assume (!rst_n);
-    if (started_q && rst_n) assume (cfg_q == {cluster_id, epoch, backoff_base, watch});
+    if (started_q && rst_n) assume (cfg_q == {cluster_id, epoch, watch});
 
     // only entries that exist are named
     assume (watch < NUM_RAC && own_r < NUM_RAC && fill_r < NUM_RAC);
@@ -217,22 +218,29 @@ module bd_rac_formal
     end
   end
 
-  // a Nacked entry is ready to send its retry within its window
+  // A Nacked entry is ready to send its retry within the window it was
+  // drawn from, with the base of the Nack's cycle.
+  logic [7:0] base_q;
   logic [DELAY_W-1:0] window_q;
   logic [DELAY_W-1:0] waited_q;
-
-
+  logic [DELAY_W-1:0] moved_window_q;
   logic backoff_seen_q;
+  logic nack_act;
+
+  assign nack_act = ans.rsp_nack && ans.rsp_hot[watch];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       waited_q <= '0;
       backoff_seen_q <= 1'b0;
     end else begin
+      if (nack_act) base_q <= backoff_base;
       if (state.st[watch] == R_BACKOFF) waited_q <= waited_q + 1'b1;
       else waited_q <= '0;
-      if (state.st[watch] == R_BACKOFF && waited_q == '0)
-        window_q <= retry_window(backoff_base, state.attempt[watch], state.esc[watch]);
+      if (state.st[watch] == R_BACKOFF && waited_q == '0) begin
+        window_q <= retry_window(base_q, state.attempt[watch], state.esc[watch]);
+        moved_window_q <= retry_window(backoff_base, state.attempt[watch], state.esc[watch]);
+      end
       if (state.st[watch] == R_BACKOFF) backoff_seen_q <= 1'b1;
     end
   end
@@ -244,12 +252,9 @@ module bd_rac_formal
 
   // With the port ready and the entry not held by its previous request, the
   // retry leaves within the window plus one turn of the send arbiter.
-  logic nack_act;
   logic retry_pending_q;
   logic retry_clean_q;
   logic [DELAY_W:0] since_q;
-
-  assign nack_act = ans.rsp_nack && ans.rsp_hot[watch];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -308,6 +313,7 @@ module bd_rac_formal
       cover (backoff_seen_q && state.st[watch] == R_WAIT);
       cover (retry_pending_q && retry_clean_q && since_q >= (DELAY_W + 1)'(window_q));
       cover (watch_req && req_out.hdr.tag.attempt != '0 && sent_esc_q && esc_changed_q);
+      cover (state.st[watch] == R_BACKOFF && waited_q != '0 && waited_q >= moved_window_q);
     end
   end
 

@@ -34,6 +34,7 @@ module bd_rac_chk
     input logic dat_take,
     input logic [NUM_RAC-1:0] dat_hot,
     input logic rsp_act,
+    input logic rsp_nack,
     input logic [NUM_RAC-1:0] rsp_hot
 );
 
@@ -223,23 +224,27 @@ module bd_rac_chk
   c_act_after_retry :
   cover property (@(posedge clk) disable iff (!rst_n) (act & acted_q) != '0);
 
-  // a Nacked entry leaves its backoff within its window
+  // A Nacked entry leaves its backoff within its window. BACKOFF_BASE may be
+  // written at any time, so the base is taken in the cycle of the Nack, when
+  // the delay is drawn, and not in the first backoff cycle.
+  logic [NUM_RAC-1:0][7:0] base_q;
   logic [NUM_RAC-1:0][DELAY_W-1:0] window_q;
   logic [NUM_RAC-1:0][DELAY_W-1:0] waited_q;
   logic [NUM_RAC-1:0] late;
   logic backoff_late;
 
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      base_q <= '0;
       window_q <= '0;
       waited_q <= '0;
     end else begin
       for (int r = 0; r < NUM_RAC; r++) begin
+        if (rsp_nack && rsp_hot[r]) base_q[r] <= backoff_base;
         if (st[r] == R_BACKOFF) waited_q[r] <= waited_q[r] + 1'b1;
         else waited_q[r] <= '0;
         if (st[r] == R_BACKOFF && waited_q[r] == '0)
-          window_q[r] <= retry_window(backoff_base, attempt[r], esc[r]);
+          window_q[r] <= retry_window(base_q[r], attempt[r], esc[r]);
       end
     end
   end
@@ -304,5 +309,6 @@ bind bd_rac bd_rac_chk u_bd_rac_chk (
     .dat_take(ans.dat_take),
     .dat_hot(ans.dat_hot),
     .rsp_act(ans.rsp_nack || ans.rsp_grant),
+    .rsp_nack(ans.rsp_nack),
     .rsp_hot(ans.rsp_hot)
 );

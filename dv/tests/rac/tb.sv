@@ -115,6 +115,7 @@ module tb;
   pass_t fill_seen[NUM_RAC][$];
   int fill_cyc[NUM_RAC];
   int nack_cyc[NUM_RAC];
+  int nack_base[NUM_RAC];
   int dat_cyc[NUM_RAC];
   int req_count = 0;
 
@@ -144,7 +145,10 @@ module tb;
         if (ev_seen[b] && ev_seen_evt[b].kind == EVT_EVICT_DONE)
           evict_cyc[ev_seen_evt[b].rac] = cyc;
       end
-      if (rsp_in.valid && rsp_in.hdr.msg_type == MSG_NACK) nack_cyc[rsp_in.hdr.tag.entry] = cyc;
+      if (rsp_in.valid && rsp_in.hdr.msg_type == MSG_NACK) begin
+        nack_cyc[rsp_in.hdr.tag.entry]  = cyc;
+        nack_base[rsp_in.hdr.tag.entry] = int'(cfg.backoff_base);
+      end
       if (dat_in.valid) dat_cyc[dat_in.hdr.tag.entry] = cyc;
     end
   end
@@ -596,7 +600,6 @@ module tb;
     fab_hdr_t h;
     int attempt;
     int thr;
-    int base;
     grant_e grant;
     bit has_data;
     line_t data;
@@ -606,7 +609,6 @@ module tb;
 
     b = addr_bank(t.addr);
     thr = int'(cfg.esc_threshold);
-    base = int'(cfg.backoff_base);
     gen_model[t.r] = gen_model[t.r] + 1'b1;
     fill_cyc[t.r] = -1;
     offer_cyc[t.r] = -1;
@@ -671,8 +673,9 @@ module tb;
       end else begin
         int d;
         int w;
+        // the window of the base in the cycle the Nack was taken, when the delay is drawn
         d = t0 - nack_cyc[t.r];
-        w = window(base, attempt, thr);
+        w = window(nack_base[t.r], attempt, thr);
         if (d < 2) fail($sformatf("entry %0d retried %0d cycles after its Nack", t.r, d));
         if (check_delay && d > w + delay_slack)
           fail($sformatf("entry %0d attempt %0d waited %0d, window %0d", t.r, attempt, d, w));
@@ -917,6 +920,7 @@ module tb;
     for (int r = 0; r < NUM_RAC; r++) begin
       gen_model[r] = '0;
       nack_cyc[r] = -1;
+      nack_base[r] = 0;
       dat_cyc[r] = -1;
       evict_cyc[r] = -1;
       fill_cyc[r] = -1;
@@ -1248,6 +1252,36 @@ module tb;
     join
     foreach (delay_max[w]) $display("escalation, window %0d: longest wait %0d", w, delay_max[w]);
     if (delay_max.exists(64) || delay_max.exists(128)) fail("escalated entry kept doubling");
+    wait_idle();
+
+    // BACKOFF_BASE written in the cycle after a Nack's delay is drawn, then in
+    // the cycle of the draw: each retry keeps the window of the value it was
+    // drawn with
+    cfg.backoff_base = 8'd214;
+    cfg.esc_threshold = 4'd2;
+    delay_slack = 1;
+    delay_max.delete();
+    fork
+      nacked(44, MSG_GETS, 40'h21_4083_0000, 8);
+      begin
+        for (int k = 0; k < 8; k++) begin
+          do @(negedge clk);
+          while (!(rsp_in.valid && rsp_in.hdr.msg_type == MSG_NACK && rsp_in.hdr.tag.entry == 44));
+          if (k < 5) begin
+            @(negedge clk);
+            cfg.backoff_base = 8'd83;
+          end else begin
+            cfg.backoff_base = 8'd214;
+          end
+          do @(negedge clk); while (!(req_out.valid && req_out.ready && req_out.hdr.tag.entry == 44));
+          cfg.backoff_base = (k < 4) ? 8'd214 : 8'd83;
+        end
+      end
+    join
+    foreach (delay_max[w]) $display("base written after the draw, window %0d: longest wait %0d", w,
+                                    delay_max[w]);
+    if (!delay_max.exists(214)) fail("no retry was drawn from the window of 214");
+    else if (delay_max[214] <= 84) fail("no retry waited past the window of the later base");
     check_delay = 1'b0;
     wait_idle();
 

@@ -20,9 +20,6 @@ module bd_rac_formal
     input fab_hdr_t rsp_hdr,
     input logic [NUM_RAC-1:0] fin_active,
     input logic [NUM_RAC-1:0] fin_busy,
-    input logic [NUM_RAC-1:0] fin_unblock_out,
-    input logic unblock_left,
-    input rac_idx_t unblock_left_entry,
     input logic [NUM_RAC-1:0][GEN_W-1:0] fin_gen,
     input logic [NUM_RAC-1:0][ATTEMPT_W-1:0] fin_attempt,
     input line_addr_t [NUM_RAC-1:0] fin_addr,
@@ -126,10 +123,7 @@ module bd_rac_formal
   assign rsp_in.poison = 1'b0;
 
   assign fin.active = fin_active;
-  assign fin.busy = fin_busy | fin_unblock_out;
-  assign fin.unblock_out = fin_unblock_out;
-  assign fin.unblock_left = unblock_left;
-  assign fin.unblock_left_entry = unblock_left_entry;
+  assign fin.busy = fin_busy;
   assign fin.gen = fin_gen;
   assign fin.attempt = fin_attempt;
   assign fin.addr = fin_addr;
@@ -180,8 +174,8 @@ module bd_rac_formal
       end
     end
     // the fill engine takes an owner that has its answer and hands back only what it took
-    if (direct_go) assume (ans.dat_take);
-    if (own_go) assume (state.st[own_r] == R_DATA);
+    if (direct_go) assume (ans.dat_take && ans.dat_fast);
+    if (own_go) assume (state.st[own_r] == R_DATA && !fin_active[own_r]);
     if (fill_fire) assume (state.st[fill_r] == R_FILL);
   end
 
@@ -305,6 +299,47 @@ module bd_rac_formal
       assert (req_out.hdr.tag.escalated);
   end
 
+  // A first attempt is offered only once the entry's previous fill is done
+  // and its readers are served. An offer the port did not take is held.
+  logic held_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) held_q <= 1'b0;
+    else held_q <= req_out.valid && !req_ready;
+  end
+
+  always_comb begin
+    if (started_q && rst_n && req_out.valid && !held_q && req_out.hdr.tag.attempt == '0)
+      assert (!fin_busy[req_out.hdr.tag.entry]);
+  end
+
+  // The direct path never takes an answer while the entry still keeps the
+  // record of its previous fill, so the record is not overwritten.
+  logic [NUM_RAC-1:0] fin_active_q;
+
+  always_ff @(posedge clk) fin_active_q <= fin_active;
+
+  always_comb begin
+    if (started_q && rst_n && ans.dat_take && ans.dat_fast)
+      assert ((ans.dat_hot & fin_active_q) == '0);
+  end
+
+  // an answer that is taken carries the tag of the current request, whatever the record holds
+  always_comb begin
+    if (started_q && rst_n && ans.dat_take && ans.dat_hot[watch]) begin
+      assert (state.st[watch] == R_WAIT);
+      assert (dat_in.hdr.tag.gen == state.gen[watch] &&
+              dat_in.hdr.tag.attempt == state.attempt[watch] &&
+              dat_in.hdr.addr == state.addr[watch]);
+    end
+    if (started_q && rst_n && (ans.rsp_nack || ans.rsp_grant) && ans.rsp_hot[watch]) begin
+      assert (state.st[watch] == R_WAIT);
+      assert (rsp_in.hdr.tag.gen == state.gen[watch] &&
+              rsp_in.hdr.tag.attempt == state.attempt[watch] &&
+              rsp_in.hdr.addr == state.addr[watch]);
+    end
+  end
+
   // covers: the cases each assertion is about do happen
   always_comb begin
     if (started_q && rst_n) begin
@@ -314,6 +349,11 @@ module bd_rac_formal
       cover (retry_pending_q && retry_clean_q && since_q >= (DELAY_W + 1)'(window_q));
       cover (watch_req && req_out.hdr.tag.attempt != '0 && sent_esc_q && esc_changed_q);
       cover (state.st[watch] == R_BACKOFF && waited_q != '0 && waited_q >= moved_window_q);
+      cover (watch_req && req_out.ready && req_out.hdr.tag.attempt == '0 && fin_active[watch]);
+      cover (ans.dat_take && ans.dat_hot[watch] && fin_active_q[watch]);
+      cover (dat_in.valid && dat_in.hdr.tag.entry == watch && state.st[watch] == R_WAIT &&
+             fin_active[watch] && fin_gen[watch] != state.gen[watch] &&
+             dat_in.hdr.tag.gen == fin_gen[watch] && dat_in.hdr.addr == fin_addr[watch]);
     end
   end
 

@@ -3,9 +3,6 @@ interface bd_rac_fin_if;
   import bd_pkg::*;
   logic [NUM_RAC-1:0] active;
   logic [NUM_RAC-1:0] busy;
-  logic [NUM_RAC-1:0] unblock_out;
-  logic unblock_left;
-  rac_idx_t unblock_left_entry;
   logic [NUM_RAC-1:0][GEN_W-1:0] gen;
   logic [NUM_RAC-1:0][ATTEMPT_W-1:0] attempt;
   line_addr_t [NUM_RAC-1:0] addr;
@@ -17,9 +14,6 @@ interface bd_rac_fin_if;
   modport fill(
       output active,
       output busy,
-      output unblock_out,
-      output unblock_left,
-      output unblock_left_entry,
       output gen,
       output attempt,
       output addr,
@@ -32,9 +26,6 @@ interface bd_rac_fin_if;
   modport user(
       input active,
       input busy,
-      input unblock_out,
-      input unblock_left,
-      input unblock_left_entry,
       input gen,
       input attempt,
       input addr,

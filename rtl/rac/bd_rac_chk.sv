@@ -20,7 +20,11 @@ module bd_rac_chk
     input logic rsv_valid,
     input logic rsv_grant,
     input logic wr_valid,
+    input trk_idx_t wr_trk,
     input logic [NUM_RAC-1:0] rac_filling,
+    input logic [NUM_RAC-1:0] merge_closed,
+    input logic unblock_sent,
+    input rac_idx_t unblock_entry,
     input logic err_dat_valid,
     input err_rec_t err_dat_rec,
     input logic err_rsp_valid,
@@ -154,6 +158,91 @@ module bd_rac_chk
   a_unblock_after_fill :
   assert property (@(posedge clk) disable iff (!rst_n)
     ub_valid |-> ub_hdr.msg_type == MSG_UNBLOCK && filled_q[ub_hdr.tag.entry]);
+
+  // Every request of an entry ends in exactly one Unblock, and the
+  // generation advances by one per request, so the Unblocks of an entry
+  // carry consecutive generations.
+  logic [NUM_RAC-1:0][GEN_W-1:0] ub_gen_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) ub_gen_q <= '0;
+    else if (ub_valid && ub_ready) ub_gen_q[ub_hdr.tag.entry] <= ub_hdr.tag.gen;
+  end
+
+  a_unblock_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ub_valid |-> ub_hdr.tag.gen == ub_gen_q[ub_hdr.tag.entry] + 1'b1);
+
+  // previous request of each entry: its fill until installed, its readers
+  // until their lines are written, its record until the Unblock left the port
+  logic [NUM_RAC-1:0] fill_open_q;
+  logic [NUM_RAC-1:0] kept_q;
+  logic [NUM_TRK-1:0] reader_open_q;
+  rac_idx_t [NUM_TRK-1:0] reader_owner_q;
+  logic [NUM_TRK-1:0][GEN_W-1:0] reader_gen_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fill_open_q <= '0;
+      kept_q <= '0;
+      reader_open_q <= '0;
+      reader_owner_q <= '0;
+      reader_gen_q <= '0;
+    end else begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (ev_valid[b] && ev[b].kind == EVT_FILL_DONE) fill_open_q[ev[b].rac] <= 1'b0;
+      end
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (fill_valid[b]) fill_open_q[fill_pass[b].rac] <= 1'b1;
+      end
+
+      if (unblock_sent) kept_q[unblock_entry] <= 1'b0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (fill_valid[b] && fill_ready[b]) kept_q[fill_pass[b].rac] <= 1'b1;
+      end
+
+      if (wr_valid) reader_open_q[wr_trk] <= 1'b0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (ev_valid[b] && ev[b].kind == EVT_MERGE && !merge_closed[ev[b].owner]) begin
+          reader_open_q[ev[b].trk] <= 1'b1;
+          reader_owner_q[ev[b].trk] <= rac_idx_t'(ev[b].owner);
+          reader_gen_q[ev[b].trk] <= gen[ev[b].owner];
+        end
+      end
+    end
+  end
+
+  // A reader whose line is written in the cycle of the request was read
+  // from the line buffer before, so it no longer holds the request back.
+  logic reader_waits;
+
+  always_comb begin
+    reader_waits = 1'b0;
+    for (int t = 0; t < NUM_TRK; t++) begin
+      if (reader_open_q[t] && reader_owner_q[t] == req_hdr.tag.entry &&
+          reader_gen_q[t] != req_hdr.tag.gen && !(wr_valid && wr_trk == trk_idx_t'(t)))
+        reader_waits = 1'b1;
+    end
+  end
+
+  // the next request waits for the previous fill and its readers, not for the Unblock
+  a_req_after_serve :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    req_valid && req_hdr.tag.attempt == '0 |-> !fill_open_q[req_hdr.tag.entry] && !reader_waits);
+
+  // no fill of an entry while the record of its previous fill is kept
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_kept
+    a_fill_after_unblock :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      fill_valid[b] |-> !kept_q[fill_pass[b].rac]);
+  end
+
+  c_req_ahead_of_unblock :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    req_valid && req_ready && req_hdr.tag.attempt == '0 && kept_q[req_hdr.tag.entry]);
+
+  c_answer_waits_for_unblock :
+  cover property (@(posedge clk) disable iff (!rst_n) dat_take && (dat_hot & kept_q) != '0);
 
   // inbound answers are always sunk
   a_always_ready :
@@ -295,7 +384,11 @@ bind bd_rac bd_rac_chk u_bd_rac_chk (
     .rsv_valid(rsp.rsv_valid),
     .rsv_grant(rsp.rsv_grant),
     .wr_valid(rsp.wr_valid),
+    .wr_trk({rsp.wr_core, rsp.wr_line.id}),
     .rac_filling(wake.rac_filling),
+    .merge_closed(wake.rac_merge_closed),
+    .unblock_sent(line_hold.unblock_sent),
+    .unblock_entry(line_hold.unblock_entry),
     .err_dat_valid(err_dat.valid),
     .err_dat_rec(err_dat.rec),
     .err_rsp_valid(err_rsp.valid),

@@ -42,10 +42,7 @@ module bd_rac_fill
   logic [NUM_TRK-1:0] served_q;
 
   assign fin.active  = fin_active_q;
-  assign fin.busy    = serve_any_q | fin_wait_q | unblock_q | unblock_out_q;
-  assign fin.unblock_out = unblock_out_q;
-  assign fin.unblock_left = hold.unblock_sent;
-  assign fin.unblock_left_entry = hold.unblock_entry;
+  assign fin.busy    = serve_any_q | fin_wait_q;
   assign fin.gen     = fin_gen_q;
   assign fin.attempt = fin_attempt_q;
   assign fin.addr    = fin_addr_q;
@@ -527,6 +524,14 @@ module bd_rac_fill
   assign hold.req_hold = (unblock_due & req_line_hit) != '0;
   assign hold.dat_hold = (unblock_due & dat_line_hit) != '0;
 
+  // Unblocks transferred on the RSP port
+  logic [NUM_RAC-1:0] unblock_left;
+
+  always_comb begin
+    for (int r = 0; r < NUM_RAC; r++)
+      unblock_left[r] = hold.unblock_sent && (hold.unblock_entry == rac_idx_t'(r));
+  end
+
   // the owner's line is written by the direct path or by stage B, never both at once
   logic load;
   logic [NUM_RAC-1:0] load_hot;
@@ -625,17 +630,18 @@ module bd_rac_fill
           end
         end
 
-        // The next request of the entry waits until the Unblock has left the
-        // port, not only the hand-off to the fabric out, because the home
-        // takes the entry's next generation as a new transaction.
+        // Unblock handed to the fabric out, then transferred on the port
         if (unblock_fire && unblock_gnt[r]) begin
           unblock_q[r] <= 1'b0;
           unblock_out_q[r] <= 1'b1;
         end
-        if (hold.unblock_sent && hold.unblock_entry == rac_idx_t'(r)) unblock_out_q[r] <= 1'b0;
+        if (unblock_left[r]) unblock_out_q[r] <= 1'b0;
 
-        // the entry is free once its Unblock has left and its readers have their lines
-        if (fin_active_q[r] && !fin_wait_q[r] && !unblock_q[r] && !serve_any_q[r])
+        // The record stays until the Unblock has been transferred, not only
+        // handed to the fabric out, so an answer to the next request waits in
+        // the line buffer and the entry's Unblocks leave in request order.
+        if (fin_active_q[r] && !fin_wait_q[r] && !unblock_q[r] &&
+            (!unblock_out_q[r] || unblock_left[r]) && !serve_any_q[r])
           fin_active_q[r] <= 1'b0;
 
         // new misses

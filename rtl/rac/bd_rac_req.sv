@@ -199,13 +199,7 @@ module bd_rac_req
 
   assign direct_evt = p2_evt[direct_bank];
   assign direct_hot = rac_hot(direct_evt.trk);
-  // A miss from P2 may go in the cycle its entry's Unblock leaves the port,
-  // since the request reaches the port a cycle later at the earliest. Waiting
-  // for the register would cost a streamed read two cycles. Only this offer
-  // takes the early release, to keep the port's ready off the other offers.
-  assign direct_busy = ((fin.busy & ~fin.unblock_out & direct_hot) != '0) ||
-      (((fin.unblock_out & direct_hot) != '0) &&
-       !(fin.unblock_left && fin.unblock_left_entry == direct_evt.trk));
+  assign direct_busy = (fin.busy & direct_hot) != '0;
   assign late_evt = late_evt_q[late_bank];
   assign late_hot = rac_hot(late_evt.trk);
   assign from_entry = !req_hold_q && send_any;

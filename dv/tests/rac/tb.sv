@@ -108,10 +108,8 @@ module tb;
   fab_hdr_t req_seen[NUM_RAC][$];
   int req_cyc[NUM_RAC][$];
   fab_hdr_t ub_seen[NUM_RAC][$];
-  int ub_cyc[NUM_RAC];
   int miss_cyc[NUM_RAC];
   int evict_cyc[NUM_RAC];
-  int fill_done_cyc[NUM_RAC];
   pass_t fill_seen[NUM_RAC][$];
   int fill_cyc[NUM_RAC];
   int nack_cyc[NUM_RAC];
@@ -127,18 +125,13 @@ module tb;
   always @(posedge clk) begin
     if (rst_n) begin
       if (req_out.valid && req_out.ready) begin
-        if (ub_at_port[req_out.hdr.tag.entry])
-          fail($sformatf("entry %0d sent a request while its Unblock had not left the port",
-                         req_out.hdr.tag.entry));
         req_seen[req_out.hdr.tag.entry].push_back(req_out.hdr);
         req_cyc[req_out.hdr.tag.entry].push_back(cyc);
         req_count++;
       end
       if (rsp_out.valid && rsp_out.ready) begin
         if (rsp_out.hdr.msg_type != MSG_UNBLOCK) fail("rsp_out carries something else");
-        if (fill_done_cyc[rsp_out.hdr.tag.entry] < 0) fail("Unblock before the fill was installed");
         ub_seen[rsp_out.hdr.tag.entry].push_back(rsp_out.hdr);
-        ub_cyc[rsp_out.hdr.tag.entry] = cyc;
       end
       for (int b = 0; b < NUM_BANKS; b++) begin
         if (ev_seen[b] && ev_seen_evt[b].kind == EVT_MISS) miss_cyc[ev_seen_evt[b].trk] = cyc;
@@ -212,31 +205,31 @@ module tb;
 
   // Unblocks taken from the RAC wait a random time in a stand-in of the
   // fabric out's queue and then leave the port one a cycle, which is reported
-  // back to the RAC.
-  bit ub_at_port[NUM_RAC];
+  // back to the RAC. Some waits outlast the round trip of the entry's next
+  // request, so its answer arrives while the old Unblock is still queued.
   int ub_port_q[$];
   int ub_port_wait = 0;
+  bit ub_port_stall = 1'b0;
 
   always @(posedge clk) begin
     line_hold.unblock_sent <= 1'b0;
     line_hold.unblock_entry <= '0;
     if (!rst_n) begin
       ub_port_q.delete();
-      foreach (ub_at_port[r]) ub_at_port[r] <= 1'b0;
     end else begin
-      if (rsp_out.valid && rsp_out.ready) begin
-        ub_port_q.push_back(int'(rsp_out.hdr.tag.entry));
-        ub_at_port[rsp_out.hdr.tag.entry] <= 1'b1;
-      end
+      if (rsp_out.valid && rsp_out.ready) ub_port_q.push_back(int'(rsp_out.hdr.tag.entry));
       if (ub_port_wait > 0) begin
         ub_port_wait--;
-      end else if (ub_port_q.size() > 0) begin
+      end else if (ub_port_q.size() > 0 && !ub_port_stall) begin
         int entry;
+        int roll;
         entry = ub_port_q.pop_front();
         line_hold.unblock_sent <= 1'b1;
         line_hold.unblock_entry <= rac_idx_t'(entry);
-        ub_at_port[entry] <= 1'b0;
-        ub_port_wait = (urand(1, 100) <= 20) ? urand(1, 12) : 0;
+        roll = urand(1, 100);
+        if (roll <= 20) ub_port_wait = urand(1, 12);
+        else if (roll <= 24) ub_port_wait = urand(20, 80);
+        else ub_port_wait = 0;
       end
     end
   end
@@ -554,6 +547,77 @@ module tb;
   int delay_slack = 1;
   bit check_delay = 1'b0;
 
+  // Reuse of an entry. Its next request leaves once the previous fill is
+  // installed and the previous readers have their lines, and may leave before
+  // the previous Unblock. Its fill waits until that Unblock has left the port,
+  // and the entry's Unblocks carry its generations in order.
+  bit fill_open[NUM_RAC];
+  bit installed[NUM_RAC];
+  bit fill_again[NUM_BANKS];
+  logic [GEN_W-1:0] ub_gen[NUM_RAC];
+  int ahead_count = 0;
+  int early_answer_count = 0;
+
+  function automatic bit reader_waits(input int r);
+    rsp_line_t l;
+    l = rsp.wr_line;
+    foreach (exp_rsp[t]) begin
+      if (exp_rsp[t].valid && exp_rsp[t].owner == r &&
+          !(rsp.wr_valid && {rsp.wr_core, l.id} == trk_idx_t'(t)))
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (fill_open[r]) begin
+        fill_open[r] = 0;
+        installed[r] = 0;
+        ub_gen[r] = '0;
+      end
+      foreach (fill_again[b]) fill_again[b] = 0;
+    end else begin
+      if (req_out.valid && req_out.ready && req_out.hdr.tag.attempt == '0) begin
+        int r;
+        r = int'(req_out.hdr.tag.entry);
+        if (fill_open[r]) fail($sformatf("entry %0d sent a request before its fill was installed", r));
+        if (reader_waits(r))
+          fail($sformatf("entry %0d sent a request while a reader of its last one waited", r));
+        if (ub_due[r]) ahead_count++;
+      end
+
+      // the next request's answer was taken and waits for this Unblock
+      if (line_hold.unblock_sent && wake.rac_filling[line_hold.unblock_entry]) early_answer_count++;
+
+      if (rsp_out.valid && rsp_out.ready) begin
+        int r;
+        r = int'(rsp_out.hdr.tag.entry);
+        if (!installed[r]) fail($sformatf("entry %0d sent Unblock before its fill was installed", r));
+        if (rsp_out.hdr.tag.gen != ub_gen[r] + 1'b1)
+          fail($sformatf("entry %0d Unblock of generation %0d after that of %0d", r,
+                         rsp_out.hdr.tag.gen, ub_gen[r]));
+        ub_gen[r] = rsp_out.hdr.tag.gen;
+        installed[r] = 0;
+      end
+
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (fill_offer[b] && !fill_again[b]) begin
+          int r;
+          r = int'(fill_offer_pass[b].rac);
+          if (ub_due[r])
+            fail($sformatf("entry %0d offered a fill before its last Unblock left the port", r));
+          fill_open[r] = 1;
+        end
+        fill_again[b] = fill_offer[b] && !fill_fire[b];
+        if (ev_seen[b] && ev_seen_evt[b].kind == EVT_FILL_DONE) begin
+          fill_open[ev_seen_evt[b].rac] = 0;
+          installed[ev_seen_evt[b].rac] = 1;
+        end
+      end
+    end
+  end
+
   task automatic push_evt(input bank_t b, input bank_evt_t e);
     evq[b].push_back(e);
   endtask
@@ -591,6 +655,7 @@ module tb;
     bit dup;
     int late_merge;
     bit skip_miss;
+    int install_delay;
   } txn_t;
 
   // one miss from its event to its Unblock
@@ -600,6 +665,7 @@ module tb;
     fab_hdr_t h;
     int attempt;
     int thr;
+    logic [GEN_W-1:0] gen;
     grant_e grant;
     bit has_data;
     line_t data;
@@ -610,9 +676,9 @@ module tb;
     b = addr_bank(t.addr);
     thr = int'(cfg.esc_threshold);
     gen_model[t.r] = gen_model[t.r] + 1'b1;
+    gen = gen_model[t.r];
     fill_cyc[t.r] = -1;
     offer_cyc[t.r] = -1;
-    fill_done_cyc[t.r] = -1;
     refused_any[t.r] = 0;
     while (fill_seen[t.r].size() > 0) void'(fill_seen[t.r].pop_front());
 
@@ -656,13 +722,13 @@ module tb;
       if (h.msg_type != t.ty || h.addr != t.addr || h.dst != HOME_NODE)
         fail($sformatf("entry %0d request fields wrong", t.r));
       if (h.tag.cluster != CLUSTER || h.tag.epoch != EPOCH) fail("request tag cluster or epoch");
-      if (h.tag.gen != gen_model[t.r] || h.tag.attempt != ATTEMPT_W'(attempt))
+      if (h.tag.gen != gen || h.tag.attempt != ATTEMPT_W'(attempt))
         fail($sformatf(
              "entry %0d tag gen %0d attempt %0d, expected %0d %0d",
              t.r,
              h.tag.gen,
              h.tag.attempt,
-             gen_model[t.r],
+             gen,
              attempt
              ));
       if (h.tag.escalated != (attempt >= thr))
@@ -844,13 +910,12 @@ module tb;
       if (t.victim && (evict_cyc[t.r] < miss_cyc[t.r] || fill_cyc[t.r] <= evict_cyc[t.r]))
         fail($sformatf("entry %0d filled before its victim was out", t.r));
     end
-    wait_cycles(urand(2, 8));
+    wait_cycles(urand(2, 8) + t.install_delay);
     if (ub_seen[t.r].size() != 0) fail($sformatf("entry %0d sent Unblock before FILL_DONE", t.r));
     e = blank_evt(EVT_FILL_DONE);
     e.trk = trk_idx_t'(t.r);
     e.rac = rac_idx_t'(t.r);
     e.addr = t.addr;
-    fill_done_cyc[t.r] = cyc;
     push_evt(b, e);
 
     // requester side: Unblock and every reader served
@@ -861,7 +926,7 @@ module tb;
       return;
     end
     h = ub_seen[t.r].pop_front();
-    if (h.addr != t.addr || h.tag.gen != gen_model[t.r] || h.tag.attempt != ATTEMPT_W'(attempt) ||
+    if (h.addr != t.addr || h.tag.gen != gen || h.tag.attempt != ATTEMPT_W'(attempt) ||
         h.tag.entry != rac_idx_t'(t.r) || h.dst != HOME_NODE)
       fail($sformatf("entry %0d Unblock tag wrong", t.r));
     while (exp_rsp[t.r].valid && cyc <= t0 + 20000) @(posedge clk);
@@ -897,6 +962,7 @@ module tb;
     t.dup = 0;
     t.late_merge = 0;
     t.skip_miss = 0;
+    t.install_delay = 0;
     plain = t;
   endfunction
 
@@ -924,7 +990,6 @@ module tb;
       dat_cyc[r] = -1;
       evict_cyc[r] = -1;
       fill_cyc[r] = -1;
-      fill_done_cyc[r] = -1;
     end
   endtask
 
@@ -946,17 +1011,101 @@ module tb;
     nacked(r, ty, rand_addr(), nacks);
   endtask
 
+  // The entry's next miss comes as soon as the owner of its last request has
+  // its line. The request waits for the fill, installed late, and for the
+  // last readers, and then leaves while the last Unblock is held in the RAC
+  // (in_rac) or at the port. Its answer is taken and waits until that Unblock
+  // has left.
+  task automatic reuse_ahead(input txn_t first, input txn_t next, input bit in_rac);
+    int r;
+    bit asked;
+    core_vec_t reader_cores;
+    r = first.r;
+    first.install_delay = 40;
+    next.skip_miss = 1;
+    asked = 0;
+    reader_cores = '0;
+    foreach (first.readers[i]) reader_cores[first.readers[i]/8] = 1'b1;
+    offer_cyc[r] = -1;
+    core_stall = reader_cores;
+    if (in_rac) ub_ready_pct = 0;
+    else ub_port_stall = 1'b1;
+    fork
+      run_txn(first);
+      begin
+        bank_evt_t e;
+        int t0;
+        @(posedge clk);
+        while (offer_cyc[r] < 0) @(posedge clk);
+        wait_cycles(1);
+
+        // a copy of the answer while the entry keeps only its record
+        expect_err(first.addr, MSG_DATA, syn_bit(SYN_UNEXPECTED));
+        send_dat(answer_hdr(MSG_DATA, r, gen_model[r], '0, first.addr, GRANT_S), rand_line(), 1'b0,
+                 0);
+        wait_cycles(4);
+
+        e = blank_evt(EVT_MISS);
+        e.trk = trk_idx_t'(r);
+        e.addr = next.addr;
+        e.msg_type = next.ty;
+        e.way = way_t'(urand(0, NUM_WAYS - 1));
+        push_evt(addr_bank(next.addr), e);
+
+        wait_cycles(30);
+        if (req_seen[r].size() != 0)
+          fail($sformatf("entry %0d sent its next request before its fill or readers were done", r));
+        core_stall = '0;
+        t0 = cyc;
+        while (req_seen[r].size() == 0 && cyc < t0 + 200) @(posedge clk);
+        if (req_seen[r].size() == 0)
+          fail($sformatf("entry %0d held its next request for its last Unblock", r));
+        else if (!ub_due[r])
+          fail($sformatf("the last Unblock of entry %0d left before the next request", r));
+
+        // a copy of the old answer while the new one is awaited
+        expect_err(first.addr, MSG_DATA, syn_bit(SYN_STALE_TAG));
+        send_dat(answer_hdr(MSG_DATA, r, gen_model[r], '0, first.addr, GRANT_S), rand_line(), 1'b0,
+                 0);
+        wait_cycles(4);
+        asked = 1;
+      end
+      begin
+        while (!asked) @(posedge clk);
+        fork
+          run_txn(next);
+          begin
+            int t0;
+            t0 = cyc;
+            while (!wake.rac_filling[r] && cyc < t0 + 200) @(posedge clk);
+            if (!wake.rac_filling[r]) fail($sformatf("entry %0d did not take its answer", r));
+            wait_cycles(30);
+            if (offer_cyc[r] >= 0) fail($sformatf("entry %0d filled ahead of its last Unblock", r));
+            if (!ub_due[r]) fail($sformatf("the last Unblock of entry %0d left too early", r));
+            if (in_rac) ub_ready_pct = 100;
+            else ub_port_stall = 1'b0;
+          end
+        join
+      end
+    join
+  endtask
+
   // random misses, one at a time per worker, many workers at once
   task automatic worker(input int id);
+    int last;
+    last = -1;
     for (int n = 0; n < RANDOM_PER_WORKER; n++) begin
       txn_t s;
       int   r;
       int   nr;
       int   tries;
-      do begin
+      // half the time the worker's last entry goes again, often ahead of its Unblock
+      r = (last >= 0 && urand(0, 1) == 0) ? last : urand(0, SPARE_FIRST - 1);
+      while (trk_busy[r]) begin
+        wait_cycles(1);
         r = urand(0, SPARE_FIRST - 1);
-        if (trk_busy[r]) wait_cycles(1);
-      end while (trk_busy[r]);
+      end
+      last = r;
       trk_busy[r] = 1;
       s = plain(r, MSG_GETS, rand_addr());
       case (urand(
@@ -1127,7 +1276,6 @@ module tb;
       gen_model[22] = gen_model[22] + 1'b1;
       fill_cyc[22] = -1;
       offer_cyc[22] = -1;
-      fill_done_cyc[22] = -1;
       begin
         bank_evt_t e;
         e = blank_evt(EVT_MISS);
@@ -1158,7 +1306,6 @@ module tb;
         e.trk = 22;
         e.rac = 22;
         e.addr = t.addr;
-        fill_done_cyc[22] = cyc;
         push_evt(addr_bank(t.addr), e);
       end
       while (ub_seen[22].size() == 0) @(posedge clk);
@@ -1167,31 +1314,25 @@ module tb;
     end
     wait_idle();
 
-    // Unblock held back, and the entry reused meanwhile: the new request waits for it
-    ub_ready_pct = 0;
-    fork
-      begin
-        t = plain(30, MSG_GETS, 40'h01_0101_0100);
-        run_txn(t);
+    // entry reused while its Unblock is held in the RAC, then at the port
+    begin
+      txn_t next;
+      t = plain(30, MSG_GETS, 40'h01_0101_0100);
+      t.readers = {4, 11, 45};
+      next = plain(30, MSG_GETX, 40'h02_0202_0200);
+      reuse_ahead(t, next, 1'b1);
+      t = plain(30, MSG_GETS, 40'h01_0101_0140);
+      t.readers = {4, 11, 45};
+      next = plain(30, MSG_GETS, 40'h02_0202_0240);
+      reuse_ahead(t, next, 1'b0);
+      for (int k = 0; k < 4; k++) begin
+        t = plain(30, (k % 2 == 0) ? MSG_GETX : MSG_GETS, rand_addr());
+        if (t.ty == MSG_GETS) t.readers = {12};
+        next = plain(30, MSG_UPG, rand_addr());
+        reuse_ahead(t, next, k < 2);
       end
-      begin
-        bank_evt_t e;
-        while (fill_done_cyc[30] < 0 || exp_rsp[30].valid) @(posedge clk);
-        wait_cycles(6);
-        e = blank_evt(EVT_MISS);
-        e.trk = 30;
-        e.addr = 40'h02_0202_0200;
-        e.msg_type = MSG_GETX;
-        push_evt(addr_bank(e.addr), e);
-        wait_cycles(30);
-        if (req_seen[30].size() != 0) fail("new request overtook the held Unblock");
-        ub_ready_pct = 100;
-      end
-    join
-    t = plain(30, MSG_GETX, 40'h02_0202_0200);
-    t.skip_miss = 1;
-    run_txn(t);
-    wait_idle();
+      wait_idle();
+    end
 
     // A copy of the previous Data on the port in the cycle after the next miss
     // leaves from P2 finds the entry still on its old tag and is dropped.
@@ -1341,6 +1482,10 @@ module tb;
     $display("transactions %0d, requests %0d, responses %0d, errors reported %0d", txn_done,
              req_count, rsp_count, err_count);
     $display("merges refused after the owner's answer: %0d", refused_count);
+    $display("requests ahead of the last Unblock %0d, answers before it left %0d", ahead_count,
+             early_answer_count);
+    if (ahead_count == 0) fail("no request left ahead of its entry's last Unblock");
+    if (early_answer_count == 0) fail("no answer arrived before its entry's last Unblock left");
     if (line_hold_hits < 1000)
       fail($sformatf("lines held at the fabric out only %0d times", line_hold_hits));
     finish("rac", $sformatf("lines held %0d times", line_hold_hits));

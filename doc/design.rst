@@ -1128,11 +1128,11 @@ each takes a bank pass and answers a WbAck.
      - Full build
      - Reduced build
    * - RdS of 1,024 and 1,600 lines shared with another cluster
-     - 3.487 and 3.483
-     - 3.392 and 3.374
+     - 3.417 and 3.477
+     - 3.316 and 3.340
    * - 25% RdX on 1,024 and 1,600 lines held dirty by the cluster alone
-     - 2.314 and 2.181
-     - 2.237 and 2.109
+     - 2.273 and 2.180
+     - 2.243 and 2.100
 
 The figures are accesses a cycle from ``top_hit_throughput`` and
 ``top_hit_throughput_reduced`` for RdS, and from ``top_hit_rdx`` and
@@ -1198,9 +1198,12 @@ answering 120 cycles after its GetS.
 The block's own cycles are 3 from the request leaving the port register to
 the GetS on the port, 1 from the Data to the first beat, and 1 from the
 GrantAck to the next request leaving the port register, so an ID turns around
-in 127 cycles. A fill writes its tag in its own P2, which is the GrantAck's
-cycle, so the next request of the same ID finds P0 open even in the fill's
-bank.
+in 127 cycles. A fill puts its tags into the tag write register in its own
+P2, which is the GrantAck's cycle, and the register reaches the array in a
+cycle in which P0 issues nothing, so the next request of the same ID finds
+P0 open even in the fill's bank. The next request's GetS does not wait for
+the previous Unblock, only for the previous fill to be installed, which at
+no load it is two cycles before.
 
 These cases cost a read more cycles. They are limits of the implementation.
 
@@ -1209,21 +1212,25 @@ These cases cost a read more cycles. They are limits of the implementation.
 
    * - Case
      - Cost
-   * - a request that reaches P0 in the cycle a fill of its bank issues, or
-       in the cycle that fill writes its tag (two cycles after it issued)
-     - 1 cycle (fills go first, and the tag array has a single port)
+   * - two new requests for one bank in one cycle
+     - 1 cycle for one of them (one pass a cycle)
+   * - a request that reaches P0 while a fill of its bank is on offer for its
+       second cycle, or in the cycle a fill reaches P2 while the tag write
+       register is loaded
+     - 1 cycle (the fill goes first, or the register is written)
    * - a second miss decided in the same P2 cycle in another bank, or a miss
        decided while a miss of the previous cycle is offered
      - 1 cycle (offered from its registered event)
    * - a third miss decided in one P2 cycle, or a miss decided while a retry
-       or a miss in ``R_SEND`` waits
+       or a miss in ``R_SEND`` waits, or before the previous fill of its
+       entry is installed
      - 2 cycles or more (sent from ``R_SEND``)
-   * - a Data answer that finds its bank's fill register loaded (the fourth of
-       four answers to one bank in consecutive cycles)
+   * - a Data answer that finds its bank's fill register loaded
      - at least 2 cycles (fill engine)
    * - the owner's core has a line waiting in its response buffer
      - 1 cycle or more (beat 0 from the buffer)
-   * - the fill's bank closes P0 in the Data's cycle
+   * - the fill's bank closes P0 in the Data's cycle, or takes a new request
+       in the fill's first cycle on offer
      - none for the owner; the fill waits in the fill register
 
 ``make test`` measures the remote path with five tests. ``top_remote_bw``
@@ -1250,63 +1257,75 @@ random tests.
      - GrantAck to request
    * - ``top_remote_bw``
      - 1
-     - 0.501
-     - 5.45
-     - 1.16
+     - 0.504
+     - 4.56
+     - 1.10
      - 0.00
    * - ``top_remote_bw``
      - 2
-     - 0.501
-     - 5.40
-     - 1.13
+     - 0.504
+     - 5.04
+     - 1.18
      - 0.00
    * - ``top_remote_bw``
      - 3
-     - 0.502
-     - 5.26
-     - 1.08
+     - 0.504
+     - 4.50
+     - 1.03
      - 0.00
    * - ``top_remote_random``
      - 1
-     - 0.4983
-     - 5.29
-     - 1.11
-     -
-   * - ``top_remote_random``
-     - 2
-     - 0.4964
-     - 5.51
-     - 1.19
-     -
-   * - ``top_remote_random``
-     - 3
-     - 0.4972
-     - 5.38
-     - 1.21
-     -
-   * - ``top_remote_random_reduced``
-     - 1
-     - 0.4975
-     - 5.49
-     - 1.15
-     -
-   * - ``top_remote_random_reduced``
-     - 2
-     - 0.4982
-     - 5.40
+     - 0.5020
+     - 4.34
      - 1.20
      -
+   * - ``top_remote_random``
+     - 2
+     - 0.5013
+     - 4.34
+     - 1.20
+     -
+   * - ``top_remote_random``
+     - 3
+     - 0.5021
+     - 4.31
+     - 1.17
+     -
+   * - ``top_remote_random``
+     - 4
+     - 0.5023
+     - 4.30
+     - 1.17
+     -
+   * - ``top_remote_random_reduced``
+     - 1
+     - 0.5020
+     - 4.41
+     - 1.13
+     -
+   * - ``top_remote_random_reduced``
+     - 2
+     - 0.5014
+     - 4.39
+     - 1.18
+     -
    * - ``top_remote_random_reduced``
      - 3
-     - 0.4970
-     - 5.51
-     - 1.21
+     - 0.5013
+     - 4.44
+     - 1.23
+     -
+   * - ``top_remote_random_reduced``
+     - 4
+     - 0.5005
+     - 4.53
+     - 1.23
      -
    * - ``top_remote_bw_reorder``
      - 1
-     - 0.491
-     - 7.37
-     - 1.26
+     - 0.496
+     - 6.14
+     - 1.41
      - 0.00
    * - ``top_remote_latency``
      - 1
@@ -1321,14 +1340,20 @@ of ``top_remote_latency`` comes 85.0 cycles after its request. In
 at once at the start and the REQ port takes one GetS a cycle, and because
 passes of one set are held in P1 four cycles apart.
 
-Reads of random lines miss the target of 0.5 line per cycle
-(``known_issues.rst``). Their largest cost is the two P0 cycles that each
-fill takes from its bank. Data answers that arrive one cycle apart put the
-later fill's tag write in the cycle in which the earlier read's next request
-reaches P0, and answers three cycles apart put the later fill's issue there,
-so that request waits a cycle when both fall in one bank. It then reaches P2
-in the same cycle as the later read's next request, one of the two GetS
-leaves a cycle late, and their Data answers again arrive one cycle apart.
+Reads of random lines meet the target, but the block's cycles of a read in
+the middle of the stream add up to 5.47 to 5.76 of the 6 that the round trip
+leaves, so the margin is small. A probe of the block's handshakes over
+``top_remote_random``, seeds 1 and 4, which is not part of the tests, split
+the cycles above the no-load path as follows: 0.16 to 0.18 a read between
+the port register and P0 (two new requests for one bank, a fill in its
+second cycle on offer, a closed P0), 0.15 to 0.17 between P2 and the
+REQ port (misses that meet at the port, and misses decided before their
+entry's previous fill was installed), and 0.17 to 0.20 between the Data and
+the first beat (fill engine, and lines already waiting for the core). Before
+the tag write register, the fill order and the early request, the same
+probe found, on seed 1, 0.47 a read of misses waiting for the previous
+Unblock of their entry and 0.47 of requests waiting behind a fill's two P0
+cycles.
 
 The write-back buffer frees an entry only at its WbAck, about one fabric round
 trip after the PutM, so its 16 entries carry about 0.13 dirty evictions a

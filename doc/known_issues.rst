@@ -16,36 +16,21 @@ Targets and tests
 
    * - Item
      - Reason
-   * - Remote reads of random lines through a 120-cycle fabric reach
-       0.4983, 0.4964 and 0.4972 line per cycle in the full build and
-       0.4975, 0.4982 and 0.4970 in the reduced one (seeds 1 to 3), below
-       the target of 0.5 (``top_remote_random``,
-       ``top_remote_random_reduced``, both marked ``known``). Two attempts
-       were made.
-     - The block cycles of a read in the middle of the stream add up to
-       6.40 to 6.72 against the 6 that the round trip leaves. Most of the
-       excess comes from the two P0 cycles of each fill, its issue and its
-       tag write two cycles later, which go ahead of new requests in the
-       fill's bank (``design.rst``, Budgets). A request delayed there meets
-       another miss in P2 and one of them leaves a cycle late at the REQ
-       port. A bank whose fill tag write does not take a P0 cycle, or that
-       takes new requests ahead of fills, would remove most of it. Neither
-       change is made.
-   * - The block cycles of a streamed remote read add up to 6.61, 6.53 and
-       6.34 on seeds 1 to 3 of ``top_remote_bw`` (5.45 + 1.16, 5.40 + 1.13
-       and 5.26 + 1.08) against the 6 that the round trip leaves.
+   * - The block cycles of a streamed remote read add up to 6.22 on seed 2
+       of ``top_remote_bw`` (5.04 + 1.18) against the 6 that the round trip
+       leaves. Seeds 1 and 3 give 5.66 and 5.53.
      - The means include the start of the run, when all 64 IDs ask at once
-       and the REQ port sends one GetS a cycle. The rate of 0.501, 0.501 and
-       0.502 line per cycle still meets the target, because it is taken over
-       the middle 80% of the reads. The request-to-GetS figure was 4.68 to
-       4.74 with the ingress of two-deep bank queues and the RAC's present
-       request order, and rose when ingress took per-ID slots. Where the
-       cycle goes was not traced.
-   * - Seven wires of ``bd_bank`` ended closer to the edge of its die than
-       a block abutting the bank allows in its layout at 41a664e (``make
-       pnr-bd_bank``). The present layout at 7d91e7c was not searched for
-       such wires.
-     - The first was on M4 at the pin ``replay.pass[24]`` on the right
+       and the REQ port sends one GetS a cycle, and the reads of all eight
+       cores go to one set of one bank, so their passes are held in P1 four
+       cycles apart. The rate of 0.504 line per cycle on every seed meets the
+       target, because it is taken over the middle 80% of the reads. Where
+       the cycles of seed 2 go was not traced. For reads of random lines the
+       same figures, over the middle 80%, are 5.47 to 5.76
+       (``design.rst``, Budgets).
+   * - Nine wires of ``bd_bank`` end closer to the edge of its die than a
+       block abutting the bank allows, in its layout at 0717fa4 (``make
+       pnr-bd_bank``). No other unit's layout has such a wire.
+     - The first is on M4 at the pin ``replay.pass[24]`` on the bank's right
        edge. The router warns of them but counts no DRC violation, because
        nothing abuts the bank in its own layout. No layout yet places a
        block against the bank, as neither whole build is laid out.
@@ -77,14 +62,6 @@ Targets and tests
        miss and request paths and is not made. The hold misses come from the
        spread of the units' own clock trees (about 150 ps to 480 ps), which
        no top clock tree balances.
-   * - ``bd_core_ingress`` misses setup at WC by 108.4 ps in its layout
-       (``make pnr-bd_core_ingress``). Two layouts were made.
-     - The path runs from port to port, from the tracker status through the
-       port check, the per-ID slot pick and the bank pick to ``req_out``, and
-       has only the cycle that the two port budgets leave. The per-ID slots
-       and the leaving out of full cores and given-back cores added logic to
-       it. The second layout, with a setup margin of 50 ps for the repair,
-       gave -110.7 ps (``synthesis.rst``, Layout results).
    * - The top's wires and clock are not laid out.
      - The assembled timing gives each top net 8.65 fF, with no resistance
        and no repeater, and brings the clock to every unit's ``clk`` pin at
@@ -109,6 +86,36 @@ Design weaknesses
        entries, and each release engine compares its line with the same
        lines. Those wires, not the cells, set the core, because global
        routing did not converge on a core of 292 um.
+   * - Ingress picks new requests and write-backs with copies of
+       ``rsp_full`` and ``given_back`` a cycle old, so a core whose response
+       buffer has just filled can still be offered to a bank for one cycle,
+       and the bank refuses it at P0.
+     - The copies keep the tracker's and egress's outputs off the path to the
+       banks. Random read hits now reach 3.417 and 3.477 accesses a cycle in
+       the full build and 3.316 and 3.340 in the reduced one
+       (``top_hit_throughput``, ``top_hit_throughput_reduced``), above 3.2,
+       against 3.487, 3.483, 3.392 and 3.374 before the copies, the bank's
+       tag write register and its fill order. On the reduced build, ingress
+       alone gave 3.326 and 3.343 with the copies and 3.392 and 3.362 with the
+       live signals in a trial.
+   * - A request that ingress offers from its port register on a verdict that
+       turns out wrong costs its bank a cycle, because the bank kills the pass
+       (``cancel``). A verdict wrong the other way sends the request through
+       its slot a cycle later.
+     - The verdict follows the tracker's status and a GrantAck handed to the
+       tracker in the cycle before, but not a GrantAck that the tracker keeps
+       while the entry's release record or victim lock is handed on. One
+       cancel was seen over the top-level runs that report them
+       (``top_hit_throughput_reduced``, seed 1).
+   * - Paths from an input port to an output port remain in several units,
+       for example in ingress from the tracker's status to ``core_req_ready``
+       and to the tracker's allocation, and from a core's SRSP port to the
+       tracker and the forward handler, and in the bank from ``cancel`` to the
+       response slot ask.
+     - Each meets its unit's layout with the port budgets of both sides
+       (``synthesis.rst``, Layout results), and the flat synthesis times the
+       composed paths. Only the tracker and the snoop data buffer are built so
+       that no such path exists, and their synthesis fails on one.
    * - ``bd_core_egress`` takes 136,501 cells and 24,320 flops with five
        response lines a core, against 106,947 and 19,748 with four
        (``make synth-unit UNIT=bd_core_egress``).

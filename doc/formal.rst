@@ -120,16 +120,21 @@ Properties
      - pass
      - 2 s
    * - ``bd_rac_req`` with ``bd_rac_check``, 4 entries (``BD_RAC_ENTRIES``),
-       lines limited to 8 and a base window of 1 or 2
+       lines limited to 8 and a base window of 1 or 2 that may change in any
+       cycle
      - The followed entry never holds the same line as another live entry. It
-       acts on an answer at most once per tag (generation and attempt). Once
-       Nacked it leaves its backoff within the window of its attempt, and
-       with the REQ port ready it sends its retry within that window plus
-       one cycle per entry.
+       acts on an answer at most once per tag (generation and attempt), and
+       an answer it takes carries the tag and line of its current request.
+       Once Nacked it leaves its backoff within the window drawn in the
+       Nack's cycle, and with the REQ port ready it sends its retry within
+       that window plus one cycle per entry. A first attempt is offered only
+       when the entry's previous fill is installed and its readers served,
+       and the direct path takes no answer while the entry keeps the record
+       of its previous request.
      - smtbmc bitwuzla
      - bounded, depth 16
      - pass
-     - 56 s
+     - 198 s
 
    * - ``bd_trk_lookup``, full size (64 entries), with a model of the
        bank's P1 register
@@ -235,7 +240,7 @@ Properties
 
 Times are the wall-clock times that ``make formal`` printed on the project
 machine, partly while it was loaded. The cover tasks take 1 s to 6 s each,
-except 11 s for ``bd_fwd_window``, 10 s for ``bd_rac``, 22 s for ``bd_wbb``,
+except 11 s for ``bd_fwd_window``, 40 s for ``bd_rac``, 22 s for ``bd_wbb``,
 12 s for ``bd_trk_srsp``, 26 s for ``bd_tracker_lock`` and 261 s for
 ``bd_trk_lock_release``. Run one task at
 a time, the whole target took up to 8 minutes on the loaded machine.
@@ -271,10 +276,14 @@ generation refused while the entry waits (step 8).
 ``bd_rac_req`` and ``bd_rac_check`` are proved under the contract that the
 banks, the tracker and the fill engine keep: a bank decides a miss only for
 an idle entry whose line no other live entry and no miss in flight holds, the
-fill engine takes only an owner that has its answer and gives back only a
-fill it took, and a Data answer reaches the fabric-in register in the cycle
-after the port with the same header. Settings and the followed entry are
-free inputs held constant after reset. The unbounded proof (``abc pdr``) did
+fill engine takes only an owner that has its answer, and only once the
+entry keeps no record of its previous request, and gives back only a fill it
+took, and a Data answer reaches the fabric-in register in the cycle after the
+port with the same header. ``BACKOFF_BASE`` and ``ESC_THRESHOLD`` are free in
+every cycle, and the cluster, the epoch and the followed entry are free
+inputs held constant after reset. With the window taken from the base of the
+cycle after the Nack instead of the Nack's own, the run fails at the window
+assertion. The unbounded proof (``abc pdr``) did
 not finish within 300 s at 4 entries, so the result is bounded. Without the
 fix that keeps a miss sent from P2 out of ``R_WAIT`` until its event arrives,
 the same run fails at step 3 with two live entries on one line.
@@ -576,7 +585,8 @@ and disable themselves while ``rst_n`` is not 1.
        reached
    * - ``rac``, every top-level test
      - ``bd_rac_chk`` (``a_one_entry_per_line``, ``a_act_once``,
-       ``a_retry_in_window``, with a cover each)
+       ``a_retry_in_window``, with a cover each, and ``a_req_after_serve``,
+       ``a_fill_after_unblock``, ``a_unblock_order``)
      - the ``rac`` unit testbench, and the top-level testbench, which binds
        every unit's checker
    * - ``tracker`` and every top-level test

@@ -281,8 +281,8 @@ entry keeps no record of its previous request, and gives back only a fill it
 took, and a Data answer reaches the fabric-in register in the cycle after the
 port with the same header. ``BACKOFF_BASE`` and ``ESC_THRESHOLD`` are free in
 every cycle, and the cluster, the epoch and the followed entry are free
-inputs held constant after reset. With the window taken from the base of the
-cycle after the Nack instead of the Nack's own, the run fails at the window
+inputs held constant after reset. A harness that takes the window from the
+base of the cycle after the RAC draws the delay fails at the window
 assertion. The unbounded proof (``abc pdr``) did
 not finish within 300 s at 4 entries, so the result is bounded. Without the
 fix that keeps a miss sent from P2 out of ``R_WAIT`` until its event arrives,

@@ -532,3 +532,92 @@ requirements and the changed sections of ``design.rst``.
      - The text now says that attempts numbered ``ESC_THRESHOLD`` and above
        are escalated, and that a request stays escalated once it was.
      - ``rac``, ``top_esc_threshold_write``, ``top_nack8``
+
+Review of the tag write register, registered ingress offers and early RAC requests
+----------------------------------------------------------------------------------
+
+The change that moves a fill's tag write into a register written in an idle
+P0 cycle, lets a new request pass a fill in the fill's first cycle on offer,
+offers each bank's new requests from ingress registers with a ``cancel`` of a
+request that fails its check, and lets a RAC entry send its next request
+before its previous Unblock was reviewed from the requirements and the
+changed sections of ``design.rst`` and ``interface.rst``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - TR-01
+     - Two fills to one set issue a cycle apart. The second reads the set
+       from the array before the first has written it, is held in P1 while
+       the first loads the tag register, and the register drains into the
+       array during the hold. Read as bypassing only P0 reads of the
+       register's set, the second fill would write back the set without the
+       first fill's tag.
+     - serious
+     - A pass in P1 takes a fill's new tags into its own copy when the fill
+       loads the register, as it does for the directory write, and a P0 read
+       in the fill's own P2 cycle takes them too. The text now says so.
+     - ``bank`` (fills back to back to one set with reads between, 16
+       timings), ``bd_bank_chk`` ``a_tag_view``, ``a_tag_reg_latest``
+   * - TR-02
+     - An entry's next request leaves before the previous Unblock, which the
+       fabric holds back. The new Data arrives with every direct-path
+       condition met and overwrites the old Unblock's tag, so that Unblock
+       is never sent and the home keeps the line busy.
+     - serious
+     - The direct path is taken only when nothing of the entry's previous
+       request is kept, its Unblock tag included. Otherwise the answer waits
+       in the line buffer for the fill engine, which takes it once the old
+       Unblock has left. The text now says so.
+     - ``rac`` (answers that arrive before the previous Unblock left),
+       ``bd_rac_chk`` ``a_fill_after_unblock``, ``a_unblock_order``, the
+       ``bd_rac`` proof
+   * - TR-03
+     - The next miss of an entry is decided while the previous request's
+       fill pass still waits for P0. When that fill pass is taken, the RAC
+       closes the merges of the new request, so readers of the new line
+       cannot merge.
+     - minor
+     - None in the RTL, which closes the merges only when the owner's
+       response is written, in the cycle its fill pass is offered. The text
+       named the fill pass taken by P0 as well, and now names only the
+       owner's response.
+     - ``rac``, ``top_remote_merge_full_buffer``
+   * - TR-04
+     - At 0.5 line a cycle the remote read loop has about one cycle of
+       slack, and one port cycle of contention a read on average takes most
+       of it.
+     - minor
+     - None in the design. ``design.rst`` (Budgets) gives the loop and the
+       measured cycles of each step.
+     - ``top_remote_random``, ``top_remote_random_reduced``
+   * - TR-05
+     - "Goes after a new request" can be read as dropping a fill below
+       every source, and the order of fills against poison updates is not
+       stated.
+     - minor
+     - The text now says that only new requests pass a fill, only in its
+       first cycle on offer, and that poison updates rank above every
+       source.
+     - ``bank``, ``bd_bank_chk``
+   * - TR-06
+     - Whether a pass killed by ``cancel`` still takes part in the set hazard
+       and how a ``cancel`` meets a pass held in P1 is not stated.
+     - minor
+     - The text now says that the pass is marked dead whether P1 holds or
+       not, and goes on through P4 as a dead pass in the set hazard.
+     - ``bank``, ``io_core_ingress``
+   * - TR-07
+     - When a REQ or DAT message held behind an Unblock is let go, and
+       whether a retry of a held line may come later than *d* + 3 cycles,
+       is not stated for the ports.
+     - minor
+     - None. The hold and its release are unchanged by this change and are
+       given in ``design.rst`` (Fabric ports).
+     - ``top_unblock_order_random``

@@ -1128,8 +1128,8 @@ each takes a bank pass and answers a WbAck.
      - Full build
      - Reduced build
    * - RdS of 1,024 and 1,600 lines shared with another cluster
-     - 3.417 and 3.477
-     - 3.316 and 3.340
+     - 3.435 and 3.411
+     - 3.284 and 3.313
    * - 25% RdX on 1,024 and 1,600 lines held dirty by the cluster alone
      - 2.273 and 2.180
      - 2.243 and 2.100
@@ -1374,16 +1374,19 @@ build are these, by the synthesis estimate of the layout
 
    * - Path
      - Slack
-   * - a tracker entry through ingress's request check, a bank's P0 and
-       slot request to the egress's slot state
-     - +44 ps
-   * - ``rst_n`` to ``core_snp_valid``
-     - +111 ps
+   * - a bank's registered event through the RAC's response write to the
+       egress's slot order
+     - +72 ps
+   * - a bank's P2 pass through the RAC's miss offer to the RAC entry state
+     - +74 ps
+   * - ``rst_n`` to a write enable of a forward handler regfile
+     - +104 ps
    * - ``fab_dat_in_msg`` to the fabric in's DAT syndrome register
-     - +131 ps
+     - +126 ps
 
 No path runs through the tracker or the snoop data buffer from an input port
-to an output port. Every unit's layout takes the port budgets of the
+to an output port, and ingress offers its requests and write-backs to the
+banks from its own registers. Every unit's layout takes the port budgets of the
 constraints at its own ports and signs off only the paths within the unit.
 A path from one unit to another is timed whole only by the timing of the
 assembled block (``make timing-assembled``), which is described in

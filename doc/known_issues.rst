@@ -65,8 +65,8 @@ Targets and tests
    * - The top's wires and clock are not laid out.
      - The assembled timing gives each top net 8.65 fF, with no resistance
        and no repeater, and brings the clock to every unit's ``clk`` pin at
-       the same time. Neither whole build is laid out: at 916,149 and
-       858,181 cells each is far past the size the flow takes whole, so
+       the same time. Neither whole build is laid out: at 918,925 and
+       866,298 cells each is far past the size the flow takes whole, so
        layout runs unit by unit.
 
 Design weaknesses
@@ -91,8 +91,8 @@ Design weaknesses
        buffer has just filled can still be offered to a bank for one cycle,
        and the bank refuses it at P0.
      - The copies keep the tracker's and egress's outputs off the path to the
-       banks. Random read hits now reach 3.417 and 3.477 accesses a cycle in
-       the full build and 3.316 and 3.340 in the reduced one
+       banks. Random read hits now reach 3.435 and 3.411 accesses a cycle in
+       the full build and 3.284 and 3.313 in the reduced one
        (``top_hit_throughput``, ``top_hit_throughput_reduced``), above 3.2,
        against 3.487, 3.483, 3.392 and 3.374 before the copies, the bank's
        tag write register and its fill order. On the reduced build, ingress

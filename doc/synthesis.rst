@@ -328,11 +328,12 @@ the same as those of the script's earlier form on the floorplan of the
      - 3,621
      - middle of the top edge
 
-The tracker status of a core is compared with the request in its port
-register, and the result passes the bank arbiter and the request mux to
-``req_out`` within the cycle. That port-to-port path has only the 1,042 ps
-that the two port budgets leave, so the status groups are packed round the
-bank request outputs.
+The status groups are packed round the bank request outputs because the
+tracker status once reached ``req_out`` within the cycle, on a path from port
+to port that had only the 1,042 ps that the two port budgets leave. The
+offers to the banks now come from ingress registers (``design.rst``, Core
+ingress and egress), and the status ends in the verdict and check registers
+and in ``core_req_ready`` and ``trk_alloc.valid``. The pin order was kept.
 
 Assembled timing
 ----------------
@@ -408,9 +409,8 @@ Synthesis results
 Slack is the estimate of the layout (wires, clock tree and port buffers).
 Each build is balanced, so spare time is traded for area and most units end
 near zero slack. Every figure comes from ``make synth`` for the builds and
-from ``make synth-unit UNIT=...`` for the units. The builds were synthesized
-at e0a6220, which differs from this release only in the declaration of the
-RAC's late miss copies.
+from ``make synth-unit UNIT=...`` for the units, at the RTL of this release
+(b8bd4f5).
 
 .. list-table::
    :header-rows: 1
@@ -422,22 +422,22 @@ RAC's late miss copies.
      - Slack (ps)
      - Target
    * - full, 1 MiB
-     - 916,149
-     - 135,619
+     - 918,925
+     - 137,607
      - 192
-     - +44
+     - +72
      - ``make synth-full``
    * - reduced, 256 KiB
-     - 858,181
-     - 124,353
+     - 866,298
+     - 126,462
      - 104
-     - +30
+     - +47
      - ``make synth-reduced``
    * - ``bd_bank``
-     - 42,763
-     - 8,096
+     - 45,644
+     - 8,587
      - 40
-     - +20
+     - +18
      - ``make synth-unit UNIT=bd_bank``
    * - ``bd_tracker``
      - 265,003
@@ -459,10 +459,10 @@ RAC's late miss copies.
      - +420
      - ``make synth-unit UNIT=bd_snp_data``
    * - ``bd_rac``
-     - 101,195
+     - 100,428
      - 13,883
      - 9
-     - +37
+     - +18
      - ``make synth-unit UNIT=bd_rac``
    * - ``bd_fwd``
      - 44,272
@@ -477,10 +477,10 @@ RAC's late miss copies.
      - +7
      - ``make synth-unit UNIT=bd_wbb``
    * - ``bd_core_ingress``
-     - 115,470
-     - 24,996
+     - 117,334
+     - 25,028
      - 0
-     - +16
+     - +2
      - ``make synth-unit UNIT=bd_core_ingress``
    * - ``bd_core_egress``
      - 136,501
@@ -633,20 +633,30 @@ timing-assembled`` does.
      - Slack (ps)
      - Depth
    * - full
-     - ``u_tracker.g_entry[53].u_entry.q[182]``
-     - ``u_egress.u_buffer.slot_state_q[70]``
-     - +44
-     - 54
+     - ``g_bank[3].u_bank.u_back.evt.evt[91]``
+     - ``u_egress.u_buffer.older_q[172]``
+     - +72
+     - 45
+   * - full
+     - ``g_bank[0].u_bank.u_front.pipe.p2_valid``
+     - ``u_rac.u_req.st_q[0][1]``
+     - +74
+     - 48
    * - full
      - ``rst_n``
-     - ``core_snp_valid[7]``
-     - +111
-     - 6
+     - a write enable of a forward handler regfile
+     - +104
+     - 37
    * - reduced
-     - ``u_tracker.g_entry[7].u_entry.q[158]``
-     - ``u_egress.u_buffer.slot_state_q[54]``
-     - +30
-     - 58
+     - ``u_rac.u_fill.serve_any_q[60]``
+     - ``u_egress.u_buffer.slot_state_q[36]``
+     - +47
+     - 55
+   * - reduced
+     - ``rst_n``
+     - ``apb_prdata[0]``
+     - +48
+     - 5
    * - ``bd_tracker``
      - ``u_srsp.in_valid_q[2]``
      - ``snp_data.wr_valid``
@@ -663,12 +673,14 @@ timing-assembled`` does.
      - +420
      - 6
 
-The worst path of both builds runs from a tracker entry through the view of
-the entry that ingress reads, the request check, the bank's P0 and its slot
-request to the egress's slot state, across four units in one cycle. It is
-the path that the assembled timing finds worst after layout (see Assembled
-timing results). Depth counts the cells between the launching register or
-port and the end.
+The worst paths of both builds cross three units in one cycle: a bank's
+registered event through the RAC's response write to the egress's slot
+order, a bank's P2 pass through the RAC's miss offer to the RAC entry state,
+and a RAC serve list through the RAC's slot ask to the egress's slot state.
+The path from a tracker entry through ingress's request check to a bank's P0,
+which was the worst before ingress offered its requests from registers, no
+longer exists. Depth counts the cells between the launching register or port
+and the end.
 
 Before the tracker answered its lookups from its own registers, ``make
 synth-unit UNIT=bd_tracker`` found 172 outputs reached from its inputs: the
@@ -691,7 +703,12 @@ column names the commit that the layout was made at.
 Every unit was laid out under the present constraints, with the driving
 cell, clock edge and load of every port. For each unit whose layout commit is
 older than this release, ``make synth-unit UNIT=...`` at this release gives
-the same netlist byte for byte as the synthesis that its layout used.
+the same netlist byte for byte as the synthesis that its layout used. The
+nine units whose RTL did not change were laid out again at e6b6193 for the
+assembled timing, and gave the figures of the table to the tenth of a
+picosecond and the cell. Every routed netlist of these layouts, and of the
+bank, ingress and RAC layouts, is proved equal to its RTL by ``make
+equiv-routed``.
 
 .. list-table::
    :header-rows: 1
@@ -706,14 +723,14 @@ the same netlist byte for byte as the synthesis that its layout used.
      - Cells
      - Commit
    * - ``bd_bank``
-     - +81.3
-     - +66.6
-     - +499.2
-     - +16.2
+     - +56.7
+     - +62.6
+     - +499.1
+     - +16.5
      - 0
      - 0
-     - 78,662
-     - 7d91e7c
+     - 83,792
+     - 0717fa4
    * - ``bd_tracker``
      - +70.3
      - +70.6
@@ -733,14 +750,14 @@ the same netlist byte for byte as the synthesis that its layout used.
      - 38,692
      - 43b9d07
    * - ``bd_rac``
-     - +33.3
-     - +35.3
-     - +536.0
-     - +8.7
+     - +19.1
+     - +40.0
+     - +521.9
+     - +7.7
      - 0
      - 0
-     - 122,735
-     - 8a425b2
+     - 122,959
+     - b8bd4f5
    * - ``bd_fwd``
      - +177.3
      - +27.1
@@ -760,14 +777,14 @@ the same netlist byte for byte as the synthesis that its layout used.
      - 30,105
      - 4a69d14
    * - ``bd_core_ingress``
-     - -108.4
-     - +40.7
-     - +443.9
-     - +17.4
+     - +183.5
+     - +45.5
+     - +617.9
+     - +14.9
      - 0
      - 0
-     - 187,771
-     - 7d91e7c
+     - 185,807
+     - 0717fa4
    * - ``bd_core_egress``
      - +468.1
      - +47.3
@@ -895,19 +912,15 @@ of every core's snoop response buses side by side, because each write-back
 pass picks its bits from all eight cores, and the control of each core's
 snoop response queue then drove loads all over the die.
 
-``bd_core_ingress`` misses setup at WC by 108.4 ps, with a total of
--15,350.6 ps (``make pnr-bd_core_ingress`` at 7d91e7c), at the bank request
-outputs (``req_out``). The worst path runs from the tracker status of core 7
-(``trk_alloc.rel_addr``, 1,276 ps after the input budget) through the port
-check, the per-ID slot pick and the bank pick to ``req_out[3]`` (2,384 ps
-against 2,275 ps required). It is a path from port to port, which has only
-the cycle that the two port budgets leave. A second layout with a setup
-margin of 50 ps for the repair (``SETUP_SLACK_MARGIN=50``) gave -110.7 ps.
-The table gives the first. The other figures of the two layouts are within
-a few picoseconds and a few hundred cells of each other, and both route
-with no DRC violation.
+``bd_core_ingress`` missed setup at WC by 108.4 ps at 7d91e7c, on the path
+from the tracker status through the port check, the per-ID slot pick and the
+bank pick to ``req_out``, which ran from port to port. With the offers to the
+banks taken from ingress registers it meets setup by 183.5 ps, and its worst
+paths end at the bank request outputs from the slot registers and at the
+verdict registers from the tracker status.
 
-``bd_rac`` meets setup at WC by 33.3 ps.
+``bd_rac`` meets setup at WC by 19.1 ps, at the fill pass outputs
+(``fill[b].pass``).
 
 Assembled timing results
 ------------------------
@@ -1186,7 +1199,7 @@ reset run watches only the outputs of the reset that it asserts, and with
 Not run
 -------
 
-Neither whole build has been laid out: at 916,149 and 858,181 cells each is
+Neither whole build has been laid out: at 918,925 and 866,298 cells each is
 far past the size the flow takes whole, so layout runs unit by unit. The top
 has no floorplan and no clock tree, so the assembled timing estimates its
 wires and leaves the skew between the units' trees unbalanced. The parts

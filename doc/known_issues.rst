@@ -50,14 +50,14 @@ Targets and tests
        of the picks and a fifth response line), and a second was not made,
        because the bank passes that the mix needs set the limit.
    * - The block assembled from the unit layouts misses 384 MHz: setup by
-       2,148.4 ps at WC, hold by 363.0 ps at WC and by 86.0 ps at BC
-       (``make timing-assembled``, ``synthesis.rst``, Assembled timing
-       results).
-     - The setup paths between units cross three or four units in one
+       2,007.2 ps at WC, hold by 360.1 ps at WC and by 83.6 ps at BC
+       (``make timing-assembled`` at b8bd4f5, ``synthesis.rst``, Assembled
+       timing results).
+     - The setup paths between units cross two to four units in one
        cycle (a bank's P2 miss through the RAC to the fabric out's REQ
-       buffer, a tracker entry through ingress and a bank to the egress slot
-       state). Each unit meets its own port budgets, and the flat synthesis
-       meets the paths (+44 ps), but the unit netlists are built only to
+       buffer, a forward handler's offer to the egress slot state). Each
+       unit meets its own port budgets, and the flat synthesis
+       meets the paths (+72 ps), but the unit netlists are built only to
        their budgets. A register at a unit border would add a cycle to the
        miss and request paths and is not made. The hold misses come from the
        spread of the units' own clock trees (about 150 ps to 480 ps), which

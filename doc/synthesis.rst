@@ -925,9 +925,9 @@ verdict registers from the tracker status.
 Assembled timing results
 ------------------------
 
-``make timing-assembled`` at 8a425b2, with the layouts of the table above
-(``bd_core_ingress`` from its layout at 7d91e7c), timed 1,345,378 cells in
-15 unit instances and 49,205 top nets at both corners. It fails.
+``make timing-assembled`` at b8bd4f5, with the layouts of the table above,
+timed 1,364,158 cells in 15 unit instances and 49,209 top nets at both
+corners. It fails.
 
 .. list-table:: Assembled block (``make timing-assembled``)
    :header-rows: 1
@@ -938,15 +938,15 @@ Assembled timing results
      - Worst hold (ps)
      - Total negative hold (ps)
    * - WC
-     - -2,148.4
-     - -26,535,940.3
-     - -363.0
-     - -1,832,086.8
+     - -2,007.2
+     - -14,135,135.5
+     - -360.1
+     - -2,760,215.7
    * - BC
-     - +554.8
+     - +587.7
      - 0
-     - -86.0
-     - -194,396.5
+     - -83.6
+     - -335,818.6
 
 .. list-table:: Worst setup between units at WC
    :header-rows: 1
@@ -956,43 +956,48 @@ Assembled timing results
      - Slack (ps)
    * - ``g_bank[0].u_bank`` (P2 pass)
      - ``u_fab_out`` (REQ buffer), through ``u_rac``
-     - -2,148.4
-   * - ``u_tracker`` (SRSP intake)
-     - ``u_egress`` (slot state)
-     - -2,012.4
-   * - ``u_tracker`` (SRSP intake)
-     - ``u_tracker`` (replay pass), through other units
-     - -1,995.7
+     - -2,007.2
    * - ``g_bank[0].u_bank`` (P2 pass)
      - ``u_rac`` (request state)
-     - -1,817.5
+     - -1,720.9
    * - ``u_tracker`` (SRSP intake)
+     - ``u_tracker`` (entry), through other units
+     - -994.7
+   * - ``u_fwd``
+     - ``u_egress`` (slot state)
+     - -976.4
+   * - ``u_fwd``
+     - ``u_tracker`` (replay pass)
+     - -941.8
+   * - ``u_fwd``
      - ``u_ingress`` (SRSP queue)
-     - -1,541.3
-   * - ``u_tracker`` (SRSP intake)
-     - ``u_fwd`` (state)
-     - -1,282.4
-   * - ``u_tracker``
-     - each bank's P1 pass register
-     - -1,212.9 to -1,267.0
+     - -580.9
+   * - ``u_rac`` (serve pick)
+     - ``u_rac`` (serve list), through other units
+     - -578.1
 
 The worst path starts in bank 0's P2 pass register, crosses the RAC's
 offer of a miss from P2 and the fabric out's CRC, and reaches the REQ
-buffer at 4,965 ps against 2,817 ps required. The paths of the table cross
-three or four units in one cycle. Each unit's stretch meets the port
-budgets of its own synthesis and layout, and the flat synthesis, which
-optimises across the borders, meets the same paths (+44 ps), but the unit
-netlists are built only to their port budgets, so the assembled paths miss
-by far more than a cycle's share of wire.
+buffer at 4,824 ps against 2,817 ps required. The paths of the table cross
+two to four units in one cycle. Each unit's stretch meets the port budgets
+of its own synthesis and layout, and the flat synthesis, which optimises
+across the borders, meets the same paths (+72 ps), but the unit netlists
+are built only to their port budgets, so the assembled paths miss by far
+more than a cycle's share of wire. The paths from the tracker's status
+through ingress and a bank to the egress, which missed by 2,012 ps before
+ingress offered its requests from registers, are no longer among them. The
+worst path to a port runs from the tracker's SRSP intake through ingress's
+request check to ``core_req_ready`` (-855.4 ps).
 
-The worst hold paths between units at WC run from ``bd_regs`` (-196.8 ps),
-``bd_wbb`` (-142.9 ps), ``bd_reset_ctl`` (-103.8 ps) and ``bd_snp_data``
-(-79.9 ps) into the banks, and paths from the block's ports miss too, such
-as ``core_srsp_data`` into ingress (-269.1 ps). The units' own clock
-trees have insertion delays from about 150 ps to 480 ps, and the top has no
-clock tree to balance them, so the step times them as skew between units.
-A top-level floorplan and clock tree would set that skew and the top
-wires, which the step estimates at 8.65 fF a net. The flow builds neither.
+The worst hold paths between units at WC run from ``bd_regs`` (-131.9 ps),
+``bd_wbb`` (-79.0 ps), ``bd_snp_data`` (-60.6 ps), ``bd_reset_ctl``
+(-59.6 ps) and ``bd_rac`` (-43.1 ps) into the banks, and paths from the
+block's ports miss too, such as ``core_srsp_data`` into ingress (-360.1 ps).
+The units' own clock trees have insertion delays from about 150 ps to
+480 ps, and the top has no clock tree to balance them, so the step times
+them as skew between units. A top-level floorplan and clock tree would set
+that skew and the top wires, which the step estimates at 8.65 fF a net. The
+flow builds neither.
 
 The block is therefore not shown to meet 384 MHz after layout. The setup
 paths between units would need a register at a unit border, which adds a
@@ -1016,7 +1021,7 @@ with one AND gate changed to an OR gate was found not equivalent.
      - Layout
    * - ``bd_bank``
      - equal
-     - 7d91e7c
+     - 0717fa4
    * - ``bd_tracker``
      - equal
      - 7d91e7c
@@ -1025,7 +1030,7 @@ with one AND gate changed to an OR gate was found not equivalent.
      - 43b9d07
    * - ``bd_rac``
      - equal
-     - 8a425b2
+     - b8bd4f5
    * - ``bd_fwd``
      - equal
      - 8a425b2
@@ -1034,7 +1039,7 @@ with one AND gate changed to an OR gate was found not equivalent.
      - 4a69d14
    * - ``bd_core_ingress``
      - equal
-     - 7d91e7c
+     - 0717fa4
    * - ``bd_core_egress``
      - equal
      - 75af23f
@@ -1051,10 +1056,10 @@ with one AND gate changed to an OR gate was found not equivalent.
      - equal
      - 4a69d14
 
-Each routed netlist is that of the layout in the table of layout results,
-and for ``bd_core_ingress`` that of its second layout, whose netlist was
-synthesized from the same RTL. The check of ``bd_tracker`` took about 55
-minutes on a loaded machine.
+Each routed netlist is that of the layout in the table of layout results.
+The layouts of the nine unchanged units made again at e6b6193 for the
+assembled timing were checked as well, with the same result. The check of
+``bd_tracker`` took about 17 minutes on four threads.
 
 Before the restructure ``bd_tracker`` was checked in parts, since the check
 of its flat netlist had never given an answer: not in 46 minutes on one thread before the
@@ -1162,8 +1167,7 @@ RVT cell models (specify paths and timing checks off) and the behavioural
 macro models of ``dv/models``. Every register and memory starts unknown.
 The top-level test uses the testbench of the RTL tests without the
 checkers that bind into the RTL's modules. The runs below were made on the
-netlist of the RTL at e0a6220, which differs from this release only in the
-declaration of the RAC's late miss copies.
+netlist of the RTL at b8bd4f5, the RTL of this release.
 
 .. list-table::
    :header-rows: 1

@@ -925,19 +925,8 @@ module tb;
 
   task automatic fill_line(int core, int id, line_addr_t a, way_t way, grant_e grant,
                            core_vec_t cores);
-    pass_t p;
     bank_evt_t e;
-    p = '0;
-    p.kind = PASS_FILL;
-    p.trk = trk_of(core, id);
-    p.rac = rac_idx_t'(p.trk);
-    p.addr = a;
-    p.way = way;
-    p.grant = grant;
-    p.cores = cores;
-    p.has_data = 1;
-    p.data = random_line();
-    src_q[SRC_FILL].push_back(p);
+    src_q[SRC_FILL].push_back(fill_pass(core, id, a, way, grant, cores));
     expect_evt(EVT_FILL_DONE, e);
   endtask
 

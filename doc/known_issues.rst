@@ -23,10 +23,12 @@ Targets and tests
        and the REQ port sends one GetS a cycle, and the reads of all eight
        cores go to one set of one bank, so their passes are held in P1 four
        cycles apart. The rate of 0.504 line per cycle on every seed meets the
-       target, because it is taken over the middle 80% of the reads. Where
-       the cycles of seed 2 go was not traced. For reads of random lines the
-       same figures, over the middle 80%, are 5.47 to 5.76
-       (``design.rst``, Budgets).
+       target, because it is taken over the middle 80% of the reads. A
+       probe of the block's handshakes on seed 2, which is not part of the
+       test, gave 4.56 + 1.11 over the middle 80% of the reads and
+       9.29 + 1.75 over the first 10%. For reads of random lines the test's
+       own figures, over the middle 80%, are 5.47 to 5.76 (``design.rst``,
+       Budgets).
    * - Nine wires of ``bd_bank`` end closer to the edge of its die than a
        block abutting the bank allows, in its layout at 0717fa4 (``make
        pnr-bd_bank``). No other unit's layout has such a wire.

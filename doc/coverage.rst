@@ -691,11 +691,11 @@ by its label.
    * - Figure
      - Measured
    * - lines (``lcov --summary``)
-     - 99.7% (2,774 of 2,783)
+     - 99.7% (2,808 of 2,817)
    * - branches (``lcov --summary``)
-     - 97.8% (10,016 of 10,246)
+     - 97.8% (10,176 of 10,402)
    * - cover points reached (test plan and checkers)
-     - 74 of 74
+     - 76 of 76
 
 The branch count of lcov is larger than the number of decisions because
 ``verilator_coverage --write-info`` writes each point of a line that holds

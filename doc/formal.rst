@@ -134,7 +134,7 @@ Properties
      - smtbmc bitwuzla
      - bounded, depth 16
      - pass
-     - 198 s
+     - 117 s
 
    * - ``bd_trk_lookup``, full size (64 entries), with a model of the
        bank's P1 register
@@ -240,7 +240,7 @@ Properties
 
 Times are the wall-clock times that ``make formal`` printed on the project
 machine, partly while it was loaded. The cover tasks take 1 s to 6 s each,
-except 11 s for ``bd_fwd_window``, 40 s for ``bd_rac``, 22 s for ``bd_wbb``,
+except 11 s for ``bd_fwd_window``, 23 s for ``bd_rac``, 22 s for ``bd_wbb``,
 12 s for ``bd_trk_srsp``, 26 s for ``bd_tracker_lock`` and 261 s for
 ``bd_trk_lock_release``. Run one task at
 a time, the whole target took up to 8 minutes on the loaded machine.

@@ -998,8 +998,10 @@ P1.
 
 A grant goes to the pass that asked, in P1 or P2 by then. A request pass
 (new or replay) and ``PASS_SNPDONE`` may need a line. They issue without a
-slot and are not picked while ``rsp_full`` is set for their core, and neither
-ingress nor the tracker's replay and completion registers offer such a pass. A pass that
+slot and are not picked while ``rsp_full`` is set for their core. The
+tracker's replay and completion registers offer no such pass, and ingress
+leaves the core out of its picks from the cycle after ``rsp_full`` is set,
+so the bank's own check refuses the one it may offer in that cycle. A pass that
 holds no slot in P2 and would write a line is decided ``EVT_RETRY`` with no
 other effect, and the tracker issues it again after eight cycles. A
 write-back issues only with its slot, which the bank holds from the grant

@@ -22,6 +22,8 @@ const
   -- is sent only once the previous fill is done; cleared, rac_filling clears only at
   -- EVT_FILL_DONE and a miss waits only for the previous readers
   FILLING_PER_REQUEST: true;
+  -- cleared, a pass issued in a fill's P2 cycle reads the tag write register or the array
+  TAG_BYPASS_FROM_P2: true;
   -- each can be set to try another fix
   RETRY_MISS_WHILE_FILLING: false;
   WAKE_FORWARD_ON_FILL_DONE: false;
@@ -89,6 +91,7 @@ type
     grant: grant_e;
     data: value_t;
     cores: core_vec_t;
+    tag: boolean;
   end;
 
   evt_t: record
@@ -175,6 +178,7 @@ type
     unblock: boolean;
     unblock_line: line_t;
     unblock_grant: grant_e;
+    fill_done: boolean;
     filling: boolean;
     served: boolean;
     merge_closed: boolean;
@@ -189,6 +193,7 @@ type
 
   fill_reg_t: record
     valid: boolean;
+    first: boolean;
     rac: core_t;
     grant: grant_e;
     data: value_t;
@@ -251,6 +256,8 @@ var
   rac: array [core_t] of rac_t;
   stage_b: engine_t;
   fill_reg: array [line_t] of fill_reg_t;
+  tag_array: array [line_t] of boolean;
+  tag_reg: array [line_t] of boolean;
   fab_in: fab_in_t;
   wb_src: array [core_t] of wb_src_t;
   wb_in_flight: core_vec_t;
@@ -516,8 +523,14 @@ end;
 
 -- environment: the home and the other clusters
 
+-- the home takes an entry's next generation only once it has opened the previous one
 procedure send_request(r: core_t; kind: msg_kind_t; l: line_t);
 begin
+  for m: line_t do
+    if env[m].request != 0 & env[m].requester = r then
+      error "request of an entry whose previous request the home has not opened";
+    endif;
+  endfor;
   if env[l].request != 0 then error "second request for one line at the home"; endif;
   env[l].request := kind;
   env[l].requester := r;
@@ -542,6 +555,13 @@ begin
     env[l].view := VIEW_NONE;
   endif;
   env[l].forward := 0;
+end;
+
+-- a miss goes once the previous fill is done and its readers are served, and may leave
+-- ahead of the previous Unblock
+function miss_may_go(r: core_t): boolean;
+begin
+  return rac[r].buf = BUF_NONE & !(FILLING_PER_REQUEST & rac[r].unblock & !rac[r].fill_done);
 end;
 
 -- decode in P2
@@ -633,9 +653,7 @@ begin
     endif;
     rac[k].req_line := l;
     rac[k].req := R_SEND;
-    if rac[k].buf = BUF_NONE & !(FILLING_PER_REQUEST & rac[k].unblock) then
-      send_request(k, rac[k].req_kind, l);
-    endif;
+    if miss_may_go(k) then send_request(k, rac[k].req_kind, l); endif;
   endswitch;
 end;
 
@@ -805,10 +823,8 @@ begin
     rac[k].merge_closed := false;
     wake_forward(l);
   case EVT_FILL_DONE:
-    send_unblock(l, rac[k].unblock_grant);
-    rac[k].unblock := false;
-    undefine rac[k].unblock_line;
-    undefine rac[k].unblock_grant;
+    if !rac[k].unblock | rac[k].unblock_line != l then error "fill done with no Unblock kept"; endif;
+    rac[k].fill_done := true;
     rac[k].filling := false;
     for j: core_t do
       if ((j = k & trk[j].state = TRK_MISS) | (trk[j].state = TRK_MERGED & trk[j].owner = k)) & trk[j].line = l then
@@ -870,6 +886,22 @@ begin
   p.has_rsp := false;
 end;
 
+procedure new_request(l: line_t; rsp_full: core_vec_t; var p: pass_t; var chosen: boolean);
+begin
+  for k: core_t do
+    if !chosen & core[k].port & core[k].pending_line = l & trk[k].state = TRK_IDLE & !rsp_full[k] &
+       !(rel[k].main & rel[k].line = l) then
+      trk[k].state := TRK_QUEUED;
+      trk[k].op := core[k].pending;
+      trk[k].line := l;
+      trk[k].replay := false;
+      core[k].port := false;
+      request_pass(p, k);
+      chosen := true;
+    endif;
+  endfor;
+end;
+
 procedure arbitrate(l: line_t; rsp_full: core_vec_t; offer: pass_t; var p: pass_t; var offer_taken: boolean);
 var chosen: boolean;
 begin
@@ -877,14 +909,16 @@ begin
   undefine p;
   p.valid := false;
 
-  if fill_reg[l].valid then
+  -- only a new request goes ahead of a fill in its first cycle in the fill register
+  if fill_reg[l].valid & fill_reg[l].first then new_request(l, rsp_full, p, chosen); endif;
+  if !chosen & fill_reg[l].valid then
     p.kind := PASS_FILL; p.core := fill_reg[l].rac; p.grant := fill_reg[l].grant;
     if fill_reg[l].grant != GRANT_X then p.data := fill_reg[l].data; endif;
     p.cores := fill_reg[l].cores;
     undefine fill_reg[l];
     fill_reg[l].valid := false;
     chosen := true;
-  elsif offer.valid then
+  elsif !chosen & offer.valid then
     p := offer;
     offer_taken := true;
     chosen := true;
@@ -921,18 +955,7 @@ begin
       chosen := true;
     endif;
   endfor;
-  for k: core_t do
-    if !chosen & core[k].port & core[k].pending_line = l & trk[k].state = TRK_IDLE & !rsp_full[k] &
-       !(rel[k].main & rel[k].line = l) then
-      trk[k].state := TRK_QUEUED;
-      trk[k].op := core[k].pending;
-      trk[k].line := l;
-      trk[k].replay := false;
-      core[k].port := false;
-      request_pass(p, k);
-      chosen := true;
-    endif;
-  endfor;
+  if !chosen then new_request(l, rsp_full, p, chosen); endif;
   if chosen then
     p.valid := true;
     if p.kind != PASS_REQ & p.kind != PASS_SNPDONE & p.kind != PASS_WB then p.slot := false; endif;
@@ -972,8 +995,9 @@ begin
   endalias;
 end;
 
--- the direct path takes a Data answer when the entry's previous fill is gone, the bank's fill
--- register and stage B are empty and the owner's core has a free slot
+-- the direct path takes a Data answer when nothing of the entry's previous request is kept,
+-- its Unblock included, the bank's fill register and stage B are empty and the owner's core
+-- has a free slot
 function direct_path_open(): boolean;
 begin
   if !fab_in.valid then return false; endif;
@@ -985,11 +1009,13 @@ end;
 procedure owner_written(r: core_t; l: line_t);
 begin
   alias b: rac[r] do
+    if b.unblock then error "fill loaded over the previous request's Unblock"; endif;
     b.served := true;
     b.merge_closed := true;
     b.unblock := true;
     b.unblock_line := l;
     b.unblock_grant := b.buf_grant;
+    b.fill_done := false;
     b.unserved := b.readers;
     if none_set(b.readers) then
       b.buf := BUF_NONE;
@@ -1048,6 +1074,7 @@ begin
     rac[k].req := R_IDLE;
     rac[k].buf := BUF_NONE;
     rac[k].unblock := false;
+    rac[k].fill_done := false;
     rac[k].filling := false;
     rac[k].served := false;
     rac[k].merge_closed := false;
@@ -1072,6 +1099,8 @@ begin
     clear_dir(l);
     array_data[l] := 0;
     fill_reg[l].valid := false;
+    tag_array[l] := false;
+    tag_reg[l] := false;
     waits[l].count := 0;
     env[l].view := VIEW_NONE;
     env[l].busy_ours := false;
@@ -1102,6 +1131,7 @@ var free: array [core_t] of rsp_count_t;
     looked: array [line_t] of pass_t;
     entering: array [line_t] of pass_t;
     moves: array [line_t] of boolean;
+    fill_in_p2: array [line_t] of boolean;
     fill_reg_was: array [line_t] of boolean;
     offer: array [line_t] of pass_t;
     offer_taken: array [line_t] of boolean;
@@ -1124,7 +1154,10 @@ begin
     taken[k] := 0;
     rsp_full[k] := free[k] = 0;
   endfor;
-  for m: line_t do fill_reg_was[m] := fill_reg[m].valid; endfor;
+  for m: line_t do
+    fill_reg_was[m] := fill_reg[m].valid;
+    fill_in_p2[m] := pipe[m][2].valid & pipe[m][2].kind = PASS_FILL;
+  endfor;
   direct := direct_path_open();
 
   -- P1 lookups against the registered lock state
@@ -1176,12 +1209,17 @@ begin
     endalias;
   endif;
 
-  -- P0 is closed while P1 is held, and in a fill's P2 cycle, which writes the set's tags
+  -- P0 is closed while P1 is held, and while a fill in P2 meets a loaded tag write register,
+  -- whose tags then take the array's port
   for m: line_t do
     undefine entering[m];
     entering[m].valid := false;
-    if (!pipe[m][1].valid | moves[m]) & !(pipe[m][2].valid & pipe[m][2].kind = PASS_FILL) then
+    if (!pipe[m][1].valid | moves[m]) & !(fill_in_p2[m] & tag_reg[m]) then
       arbitrate(m, rsp_full, offer[m], entering[m], offer_taken[m]);
+    endif;
+    if fill_reg[m].valid then fill_reg[m].first := false; endif;
+    if entering[m].valid then
+      entering[m].tag := (fill_in_p2[m] & TAG_BYPASS_FROM_P2) | tag_reg[m] | tag_array[m];
     endif;
   endfor;
 
@@ -1336,6 +1374,7 @@ begin
         entering[m].cores := offer[m].cores;
       else
         fill_reg[m].valid := true;
+        fill_reg[m].first := true;
         fill_reg[m].rac := offer[m].core;
         fill_reg[m].grant := offer[m].grant;
         if offer[m].grant != GRANT_X then fill_reg[m].data := offer[m].data; endif;
@@ -1344,9 +1383,9 @@ begin
     endif;
   endfor;
 
-  -- a held miss goes once the previous request is finished
+  -- a held miss goes once the previous fill is done and its readers are served
   for e: core_t do
-    if rac[e].req = R_SEND & rac[e].buf = BUF_NONE & !(FILLING_PER_REQUEST & rac[e].unblock) then
+    if rac[e].req = R_SEND & miss_may_go(e) then
       send_request(e, rac[e].req_kind, rac[e].req_line);
     endif;
   endfor;
@@ -1373,6 +1412,7 @@ begin
       undefine q[2];
       q[2].valid := false;
       if leaving.valid then
+        if leaving.tag != (tag_reg[m] | tag_array[m]) then error "pass decodes with stale tags"; endif;
         decode(m, leaving);
         q[3] := leaving;
         if !q[3].has_rsp then
@@ -1384,7 +1424,19 @@ begin
         undefine q[3].cores;
         undefine q[3].lookup;
         undefine q[3].owner;
+        undefine q[3].tag;
       endif;
+
+      -- tag write register, written to the array in a cycle in which P0 issues nothing
+      if fill_in_p2[m] then
+        if tag_reg[m] then tag_array[m] := true; endif;
+        tag_reg[m] := true;
+        if q[1].valid then q[1].tag := true; endif;
+      elsif tag_reg[m] & !entering[m].valid then
+        tag_array[m] := true;
+        tag_reg[m] := false;
+      endif;
+
       if looked[m].valid & moves[m] then
         q[2] := looked[m];
         undefine q[1];
@@ -1618,6 +1670,21 @@ ruleset k: core_t do
   endalias;
 endruleset;
 
+-- fabric out, which moves an Unblock to the RSP port some time after EVT_FILL_DONE
+
+ruleset r: core_t do
+  rule "Unblock leaves"
+    rac[r].unblock & rac[r].fill_done
+  ==>
+  begin
+    send_unblock(rac[r].unblock_line, rac[r].unblock_grant);
+    rac[r].unblock := false;
+    rac[r].fill_done := false;
+    undefine rac[r].unblock_line;
+    undefine rac[r].unblock_grant;
+  endrule;
+endruleset;
+
 -- environment
 
 ruleset l: line_t do
@@ -1739,7 +1806,7 @@ invariant "a waiting request waits on a lock"
 liveness "every request completes"
   !CHECK_PROGRESS |
   forall k: core_t do
-    core[k].pending = REQ_NONE & forall l: line_t do !core[k].writeback[l] endforall
+    core[k].pending = REQ_NONE & !rac[k].unblock & forall l: line_t do !core[k].writeback[l] endforall
   endforall &
   forall l: line_t do env[l].forward = 0 endforall;
 
@@ -1757,10 +1824,9 @@ cover "the direct path takes a fill with a merged reader"
 cover "a fill waits in its bank's fill register"
   exists l: line_t do fill_reg[l].valid endexists;
 
-cover "a new request waits at P0 through a fill's tag write"
+cover "a pass holds tags that only the tag write register has"
   exists l: line_t do
-    pipe[l][2].valid & pipe[l][2].kind = PASS_FILL & !pipe[l][1].valid &
-    exists k: core_t do core[k].port & core[k].pending_line = l & trk[k].state = TRK_IDLE endexists
+    pipe[l][1].valid & pipe[l][1].tag & !tag_array[l]
   endexists;
 
 cover "the fill engine offers an owner's fill"
@@ -1768,8 +1834,14 @@ cover "the fill engine offers an owner's fill"
 
 cover "an entry misses on one line while its fill of the other is still in the bank"
   exists k: core_t do
-    rac[k].unblock & trk[k].state = TRK_MISS & trk[k].line != rac[k].unblock_line
+    rac[k].unblock & !rac[k].fill_done & trk[k].state = TRK_MISS & trk[k].line != rac[k].unblock_line
   endexists;
+
+cover "an entry's request is sent before its previous Unblock"
+  exists k: core_t do rac[k].unblock & rac[k].req = R_WAIT endexists;
+
+cover "an answer waits in the line buffer for the previous Unblock"
+  exists k: core_t do rac[k].unblock & rac[k].buf = BUF_OWNER endexists;
 
 cover "a GrantAck waits behind a WbData of the same core"
   exists k: core_t do

@@ -346,11 +346,13 @@ reader can merge onto a fill or hold the fill's bank.
    * - unit
      - modelled work
    * - banks
-     - P0 pick by the priority order of the design, P0 closed in a fill's P2
-       cycle for its tag write, the P1 hold, the lock lookup in P1, decode in
-       P2, the response line written in P4 and an unused slot given back
-       there. Each bank holds one line, so the P1 hold applies to every pass
-       of the bank.
+     - P0 pick by the priority order of the design, in which a fill in its
+       first cycle in the fill register goes after a new request, the tag
+       write register with its write in a cycle in which P0 issues nothing
+       and its closing of P0, the tag bypass to P0 and to a pass held in P1,
+       the P1 hold, the lock lookup in P1, decode in P2, the response line
+       written in P4 and an unused slot given back there. Each bank holds one
+       line, so the P1 hold applies to every pass of the bank.
    * - events
      - registered, taken by the tracker, RAC and forward handler in the cycle
        after P2, and ``EVT_MISS`` also taken by the RAC in P2 (``p2_evt``)
@@ -364,25 +366,49 @@ reader can merge onto a fill or hold the fill's bank.
      - the direct path with its conditions, the fill engine stages A and B,
        the fill register of each bank, merges and their closing, readers
        served from the line buffer, ``rac_filling``, ``rac_served`` and
-       ``rac_merge_closed`` with their registered timing, Unblock at
-       ``EVT_FILL_DONE``
+       ``rac_merge_closed`` with their registered timing, the previous
+       request's Unblock tag and line kept until the Unblock leaves, and the
+       next miss sent once the previous fill is done and its readers are
+       served
+   * - fabric out
+     - each Unblock sent to the home at any time from ``EVT_FILL_DONE`` on
    * - core ports
      - the request port register and its holds, SRSP retired in arrival
        order behind a WbData until ``EVT_WB_DONE``, response buffers of two
        lines, the RAC's reservation granted in the cycle it is asked for and
        the banks' a cycle later, after the RAC's and lower bank first
    * - home
-     - answers a request while it is not forwarding to the cluster, and
-       forwards ``FwdGetS``, ``FwdGetX`` or ``Inv`` for line B by its record
-       of the cluster while the cluster has no transaction open on B. The
-       other clusters store and drop their copies.
+     - answers a request while it is not forwarding to the cluster and the
+       cluster's Unblock for the line is not due, which stands for the hold
+       of the fabric out. It takes an entry's next request while the entry's
+       previous Unblock is still due, as rule 8 of the home allows once the
+       previous transaction is open. It forwards ``FwdGetS``, ``FwdGetX`` or
+       ``Inv`` for line B by its record of the cluster while the cluster has
+       no transaction open on B. The other clusters store and drop their
+       copies.
 
 A Data answer that takes the direct path writes the owner's response in the
 cycle it is in the fabric-in register, and its ``PASS_FILL`` is offered to P0 in
 that cycle. Stage B of the fill engine writes the owner's response and offers
 the pass whenever the bank's fill register is empty. A pass that P0 does not
-take, because P1 is held or a fill is in P2, is loaded into the fill register
-and offered from the next cycle ahead of every other source.
+take, because P1 is held or a fill in P2 meets a loaded tag write register,
+is loaded into the fill register. It is offered from the next cycle, after
+new requests in that first cycle and ahead of every other source from the
+second.
+
+The tags of a bank are one bit, set when the way holds the bank's line. A
+fill in P2 loads them into the tag write register, which is written to the
+tag array in the next cycle in which P0 issues nothing. Each pass takes its
+copy in P0, from the fill in P2, the register or the array in that order,
+and a pass held in P1 takes the new tags when the register loads. No line
+leaves its way in this model, so a copy can only be stale before the bank's
+first fill. Clearing ``TAG_BYPASS_FROM_P2`` gives a pass decoding with stale
+tags (decision 18).
+
+An Unblock leaves at any time from ``EVT_FILL_DONE`` on, and until then the
+entry keeps its tag and line. The entry's next miss may be sent meanwhile.
+Its answer then finds the direct path closed and waits in the line buffer,
+and stage A takes it only once the old Unblock has left.
 
 The cores issue RdS, RdX and Upg, store, drop clean lines, write back, and take
 responses and snoops whenever they choose. Every run has a request budget.
@@ -398,7 +424,10 @@ response, the directory against the L1 copies (a valid copy has its sharer bit,
 and E or M has the line in E or M with ``l1_excl``, except for a core whose
 fill is loaded but not yet installed), the order of snoops against grants (no
 snoop for a line reaches a core whose response for the line is unread or whose
-GrantAck has not been taken), and unexpected messages. The request budget ends
+GrantAck has not been taken), every pass decoding in P2 with the tags as they
+stand, no fill loaded while its entry still keeps the previous Unblock, and
+unexpected messages. The home stops the check on a request of an entry whose
+previous request it has not yet answered. The request budget ends
 every run in an idle state, which rumur's deadlock check would report, so the
 check is off for this model. Deadlock is checked instead by two invariants: a
 waiting request waits on a locked line, and a waiting forward waits on a line
@@ -408,33 +437,48 @@ because the home holds the missing request until the forward is answered.
 Cover points, which fail the run when they are not reached, confirm that the
 model reaches a merge taken in the cycle its owner's Data is in the fabric-in
 register, a direct fill with a merged reader, a fill through the engine, a fill
-waiting in its bank's fill register, a new request held at P0 by a fill's tag
-write, an entry that misses on one line while its fill of the other is still in
-the bank, a GrantAck behind a WbData of the same core, and a forward waiting on
-a release record. A request pass that reaches P2 without a slot is not reached at this
-size, because the budget leaves no core enough requests to fill its response
-buffer while a request of its own is in flight.
+waiting in its bank's fill register, a pass in P1 with tags that only the tag
+write register holds, an entry that misses on one line while its fill of the
+other is still in the bank, a request sent before the entry's previous
+Unblock, an answer waiting in the line buffer for that Unblock, a GrantAck
+behind a WbData of the same core, and a forward waiting on a release record.
+
+Three cases are not reached at this size and have no cover point. A request
+pass does not reach P2 without a slot, because the budget leaves no core
+enough requests to fill its response buffer while a request of its own is in
+flight. A fill never meets a loaded tag write register. In a bank with one
+set P0 cannot issue in three cycles running, because a pass is held in P1
+while the pass ahead of it is in P2 or P3. P0 therefore has an idle cycle,
+which writes the register, within three cycles of a fill's P2, and a second
+fill of the bank's one line needs a new miss after the first is installed.
+The case needs a bank with two sets. No new request goes ahead of a fill in its
+first cycle in the fill register. A fill is loaded there only while P1 holds
+a pass behind an older one of its bank, and these are the owner's miss and
+the other core's request, so in the next cycle neither core has a new request
+for the bank. That case needs a third requester.
 
 ``remote_fill_progress`` is the same model with core 1 making no request, and
 adds the progress property: from every reachable state a state is reachable in
-which no core has a request or write-back outstanding and no forward is
-unanswered. It fails when the release engine does not hand a line on. With core
+which no core has a request or write-back outstanding, no Unblock is due and
+no forward is unanswered. It fails when the release engine does not hand a line on. With core
 1's read, the liveness check still had 6.2 million states to prove after the
 safety search, at about 2,600 a second, so it was stopped and is not run.
 
 ``FILLING_PER_REQUEST`` selects the rule for ``rac_filling``. Set, as in the
 design, the signal refers to the entry's current request: it clears in the
-cycle after the entry's next ``EVT_MISS``, and that miss is sent only once the
-previous fill is done, its Unblock sent and its readers served. Cleared, the
-signal clears only in the cycle after ``EVT_FILL_DONE`` and a miss is sent once
-the readers are served, which gives ``model_remote_forward_stale_filling``
-after 614,145 states. With the signal cleared, setting
-``RETRY_MISS_WHILE_FILLING`` (a miss of an entry whose previous fill is
-unfinished is decided ``EVT_RETRY``) also removes the failure. Every invariant
-then holds over 5,831,157 states, and the run fails only on the cover point of
-a miss while the previous fill is in the bank, which that rule excludes. These
-two figures come from the ``remote_fill`` checker built as ``make model``
-builds it, with the constants changed. ``WAKE_FORWARD_ON_FILL_DONE`` wakes a
+cycle after the entry's next ``EVT_MISS``, and that miss is sent once the
+previous fill is done and its readers are served, whether or not the previous
+Unblock has left. Cleared, the signal clears only in the cycle after
+``EVT_FILL_DONE`` and a miss is sent once the readers are served, which gives
+``model_remote_forward_stale_filling`` after 450,325 states. With the signal
+cleared, setting ``RETRY_MISS_WHILE_FILLING`` (a miss of an entry whose
+previous fill is unfinished is decided ``EVT_RETRY``) also removes the
+failure. Every invariant then holds over 10,898,911 states, and the run
+fails only on the cover point of a miss while the previous fill is in the
+bank, which that rule excludes. The runs that stop at an invariant use
+``--threads 1``, so that their state counts repeat, and otherwise the
+``remote_fill`` checker as ``make model`` builds it, with the constants
+changed. ``WAKE_FORWARD_ON_FILL_DONE`` wakes a
 waiting forward when a missing entry on its line turns remote at
 ``EVT_FILL_DONE``. It has not been run to the end.
 
@@ -486,12 +530,19 @@ are upper bounds.
      - 15 s
    * - ``remote_fill``
      - 2 banks, 2 cores, 2 lines, requests 2 and 1, no progress check
-     - 5,783,149
-     - 224 s
+     - 10,771,309
+     - 197 s
    * - ``remote_fill_progress``
      - as above, core 1 makes no request, with progress
-     - 260,889
-     - 21 s
+     - 413,483
+     - 23 s
+
+The two ``remote_fill`` rows were measured after the rest, each checker
+through its own target of ``make -C model`` with ``--threads 2``, one after
+the other on an otherwise idle machine (load average about 2, the checker's
+own threads). Their times are therefore not upper bounds. The previous
+``remote_fill`` took 224 s in the loaded run above and 105 s alone, so by the
+same ratio the present one would take about seven minutes at that load.
 
 A whole ``make model`` took 43 minutes at a load average of about 16, of
 which 18 minutes were compiling, and at that load ``compose_abstract_reset``
@@ -566,8 +617,8 @@ The specification left these points open or had to be changed.
     fill pass that stage B offers in that cycle.
 16. ``rac_filling`` refers to the current request of the entry. It clears in
     the cycle after ``EVT_FILL_DONE`` or the entry's next ``EVT_MISS``,
-    whichever comes first, and the next request is sent only once the previous
-    fill is done, its Unblock sent and its readers served. With the signal
+    whichever comes first, and the next request is sent once the previous
+    fill is done and its readers are served. With the signal
     kept for the entry, a new miss reads as local until the old fill ends,
     and a forward that looks the line up then waits with nothing to wake it
     (``model_remote_forward_stale_filling``).
@@ -575,6 +626,12 @@ The specification left these points open or had to be changed.
     its GrantAck in the cycle after the line is written, a cycle sooner than
     two beats allow. A tracker replay after ``EVT_RETRY`` or a refused merge
     comes after a free delay rather than eight cycles.
+18. A pass that P0 issues in a fill's P2 cycle takes the fill's tags from P2,
+    as it takes the P2 directory write. It enters P1 at the edge at which the
+    tag write register loads, so neither the register's bypass to P0 nor the
+    update of a pass already in P1 reaches it. Without the bypass from P2
+    (``TAG_BYPASS_FROM_P2`` cleared) it decodes a miss on the line just
+    installed, after 18,686 states.
 
 Counterexamples
 ---------------
@@ -708,8 +765,9 @@ Left out
 * In the bank model the fill's data reaches the core from P4 rather than
   straight from the RAC buffer.
 * The remote fill model has no victims, ``PASS_EVICT`` or write-back buffer,
-  one way per set (so every way is never busy), no Nack, timeout or repeated
-  answer from the home, no poison and no answer that fails its checks. It
+  one set per bank and one way per set (so every way is never busy), no Nack,
+  timeout or repeated answer from the home, no poison and no answer that
+  fails its checks. It
   leaves out the grant of new requests one cycle in eight. A merge onto an
   entry whose previous readers are still unserved needs a third requester and
   is not reached. Starvation, such as a write-back at P0 that never wins the

@@ -180,8 +180,9 @@ mask) into a tag write register in its P2 cycle. The register is written to
 the tag array in the next cycle in which P0 issues nothing, so the single
 port of the array costs P0 no cycle while the bank has idle cycles. A P0
 read of the set held in the register takes the register's tags instead of
-the array's, and a pass that is already in P1 when the register loads takes
-the new tags into its own copy, as it does for a directory write, so a pass
+the array's, a P0 read in the fill's own P2 cycle takes the fill's new tags,
+and a pass that is already in P1 when the register loads takes the new tags
+into its own copy, as it does for a directory write, so a pass
 held in P1 never writes back a set older than the register. Only a fill that reaches P2
 while the register still holds an earlier fill's set closes P0, for the one
 cycle in which the older tags are written and the new ones take the

@@ -165,6 +165,13 @@ Verification gaps
        pair cut the stream of 16 forwards to one. The testbenches were
        searched only for a valid cleared right after its handshake, and no
        other case was found.
+   * - The remote fill model (``make model``) does not reach a second fill
+       that meets a loaded tag write register, nor a new request that goes
+       ahead of a fill in the fill's first cycle on offer.
+     - Its banks hold one set and one line, and its two requesters are busy
+       with the owner's miss when a fill waits, so both rules are modelled
+       but never exercised (``protocol_model.rst``, Remote fill model). The
+       ``bank`` unit test and ``bd_bank_chk`` reach both.
    * - The equivalence checks say nothing of the values after reset.
      - They pair no registers and let the RTL start in whatever state
        matches the netlist. The gate-level reset runs (``make gate-reset``)

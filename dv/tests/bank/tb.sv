@@ -1925,8 +1925,8 @@ module tb;
     rsp_cyc_log.delete();
   endtask
 
-  // reset in the middle of traffic, with every bookkeeping queue cleared
-  task automatic reset_midway();
+  // reset asserted in the middle of traffic, with every bookkeeping queue cleared
+  task automatic reset_start();
     rst_n <= 1'b0;
     @(posedge clk);
     for (int k = 0; k < NUM_SRC; k++) src_q[k].delete();
@@ -1943,6 +1943,10 @@ module tb;
     killed_q.delete();
     cancel_plan.delete();
     for (int c = 0; c < NUM_CORES; c++) for (int k = 0; k < RSP_LINES; k++) slot_state[c][k] = 0;
+  endtask
+
+  task automatic reset_midway();
+    reset_start();
     do_reset();
   endtask
 
@@ -2159,18 +2163,7 @@ module tb;
     request(1, 7, REQ_RDX, line(25, 'hB01));
     writeback(2, line(25, 'hB02), 0);
     idle(2);
-    rst_n <= 1'b0;
-    @(posedge clk);
-    for (int k = 0; k < NUM_SRC; k++) src_q[k].delete();
-    accepted.delete();
-    exp_rsp.delete();
-    exp_wbb.delete();
-    exp_fwd.delete();
-    exp_err.delete();
-    dir_writes.delete();
-    wbb_claims.delete();
-    evt_log.delete();
-    for (int c = 0; c < NUM_CORES; c++) for (int k = 0; k < RSP_LINES; k++) slot_state[c][k] = 0;
+    reset_start();
     request(0, 7, REQ_RDS, line(25, 'hB00));
     do_reset();
     begin
